@@ -1,0 +1,176 @@
+Design review
+=============
+
+The plan of the cache was reviewed before any design work by reviewers who
+had no part in it. They worked concrete cases through the plan step by step,
+recomputed its budgets and reported only faults they could show. A second
+review of the plan followed later. Each finding that held is listed below
+with its fix and the test or run that covers it.
+
+A test named here is in ``dv/tests.list`` and runs under ``make test`` unless
+the row says otherwise. "Not built yet" means the unit the finding concerns
+is not in the design yet, and its rule is recorded in the specification.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A one-byte write hit (read-modify-write, written at S6) followed one
+       cycle later by a full-line write hit to the same line (written at
+       S3). The old granule comes back over the younger write, and the S6
+       write also needs the single port that the slot three behind uses at
+       S3.
+     - high
+     - S0 issues nothing to the set of a marked partial write until its S6
+       write, and keeps slots off its bank in the cycle of that write.
+     - TBD
+   * - 2
+     - A write misses in its tag read, the MSHR's install issues, and the
+       write then merges at S2 into the line buffer after the install read
+       it. Bytes are lost or the ack is never sent.
+     - high
+     - From the cycle its install issues, an MSHR takes no more merges. Such
+       a slot is rejected and its retry hits.
+     - TBD
+   * - 3
+     - A dirty eviction of X and a non-allocating partial write to X one
+       cycle later. The younger entry sends first and the older full line
+       overwrites the write in DRAM.
+     - high
+     - An entry never sends AW while an older entry for the same line has not
+       sent. Same-line entries share AWID.
+     - TBD
+   * - 4
+     - After install, a walk, a consume-once target or a new eviction
+       removes the line and the next read target replays and misses. A second
+       MSHR for the line, or an MSHR waiting on itself, hangs the slice.
+     - high
+     - The MSHR is re-armed for its line with a new victim and fill, keeping
+       its remaining targets.
+     - TBD
+   * - 5
+     - An eviction entry retires on its B in the cycle a read matches it at
+       S1. The read's MSHR then copies another line's data from the reused
+       entry.
+     - medium
+     - No retirement while an MSHR copies from an entry. A retirement in the
+       S1 match cycle is forwarded, and the miss reads DRAM.
+     - TBD
+   * - 6
+     - Clean and invalidate of a partition whose set holds two dirty lines.
+       The first slot invalidates both and writes back one, so the other
+       line's data is lost.
+     - high
+     - The walk applies the command to clean lines and to one dirty line per
+       slot, and each noted dirty way gets its own slot.
+     - Not built yet (maintenance engine)
+   * - 7
+     - Software starts a range clean or a prefill a few cycles after reset,
+       before the state clear reaches the set. Garbage dirty lines go to
+       DRAM.
+     - high
+     - Maintenance, reclaim and prefill wait until every slice has finished
+       its clear.
+     - Not built yet (maintenance and stash engines)
+   * - 8
+     - A prefill line whose DRAM read fails, or a descriptor whose mask is
+       empty, never installs, so the descriptor never completes.
+     - medium
+     - A line finishes on hit, merge or MSHR retirement, installed or
+       failed. Failed fetches set an error bit. An empty mask finishes
+       without fetching.
+     - Not built yet (stash engine)
+   * - 9
+     - Read hit latency counted honestly is 15 to 17 cycles, over the limit
+       of 14.
+     - high
+     - SECDED in S4, empty queues and the ROB RAM bypassed for the oldest
+       line of an ID, R starts on the first beat. The budget is 12.
+     - TBD
+   * - 10
+     - 16 eviction entries held about 206 cycles give 0.078 lines per cycle
+       per slice, half of what 32 MSHRs fetch.
+     - high
+     - 32 eviction entries
+     - TBD
+   * - 11
+     - A flush of a fully dirty one-way partition is paced by the eviction
+       buffer, so the walk alone cannot meet 1,200 cycles.
+     - high
+     - The target is 1,200 cycles with no dirty lines, and 1,200 cycles plus
+       the write-back drain with dirty lines.
+     - Not built yet (maintenance engine)
+   * - 12
+     - S2 held forwarding, victim choice, the reject decision and enable
+       fan-out, about 21 gate levels against 18.
+     - medium
+     - Same-set slots are two cycles apart, so the victim is chosen in S1 with
+       one registered forward.
+     - TBD
+   * - 13
+     - 8-deep queues with both sides fully loaded give about 3.5 lookups per
+       cycle, below 3.6.
+     - medium
+     - Queues start at 16 and are parameters, set by the throughput test.
+     - TBD
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - With a one-way mask, two MSHRs evict each other's line before either
+       line's read replays, so both reads hang while DRAM traffic continues.
+     - high
+     - A line whose MSHR still has read targets to replay is never chosen as
+       victim. A request rejected for that reason wakes when the last target
+       has been served.
+     - TBD
+   * - R2
+     - A flush reports done while a dirty line of the partition, evicted by an
+       ordinary miss just before the walker reached its set, still waits in
+       the eviction buffer.
+     - high
+     - A walker is done only when every eviction entry that was live when its
+       last set was walked has its B, whatever created the entry.
+     - Not built yet (maintenance engine)
+   * - R3
+     - A same-ID read issued after an install hits and returns an older value
+       than the earlier read of that ID, which still waits in the MSHR's
+       target list behind a full response queue.
+     - high
+     - While an MSHR still has read targets to replay, port requests to its
+       line are rejected and woken when the last target has been served.
+     - TBD
+   * - R4
+     - While a flush of dirty lines keeps the eviction buffer full, port
+       lookups wait at S0 for an eviction entry although they would hit.
+     - high
+     - Port lookups issue without reserving an MSHR or eviction entry. S2
+       rejects only a miss that cannot get what it needs.
+     - TBD
+   * - R5
+     - Nothing synchronizes the release of the asynchronous reset, so flops
+       of one slice can leave reset on different edges and leave a set
+       uncleared.
+     - high
+     - A reset synchronizer (asynchronous assertion, synchronous release)
+       drives every reset flop of the block.
+     - TBD

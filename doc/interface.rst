@@ -1,0 +1,368 @@
+Lindy-LLC interface specification
+=================================
+
+Lindy-LLC is a 4 MiB memory-side last-level cache. It sits between the SoC
+interconnect and the DRAM controller, and every DRAM access of its four
+requesters passes through it. Because of that, the cache is the single point
+of ordering for every address and needs no snooping.
+
+This document specifies what you see at the block's pins: ports, sideband
+encoding, address mapping, the outcome wherever requests meet on one address
+or resource, error responses and reset, and it ends with the register map. It is
+written so that a reference model can be built from it alone.
+
+Structure
+---------
+
+The cache has four slices of 1 MiB. A slice has 16 ways of 64-byte lines and
+``SetsPerSlice`` sets (1024 in the product). Each line address belongs to
+exactly one slice, and the tag pipeline of that slice puts all requests to
+the line in one order.
+
+.. code-block:: text
+
+     AXI4 slave x4       +-----------+  request links  +---------------------+  AXI4 master x4
+   --------------------->| lnd_port  |================>| lnd_slice x4        |----------------->
+                         | x4 (ROB)  |<================|  tag pipe, MSHRs,   |  DRAM controller
+                         +-----------+  responses      |  eviction buffer,   |
+                              ^ masks                  |  data array         |
+   APB, frame_sync ----> lnd_part_ctrl --> irq         +---------------------+
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SetsPerSlice``
+     - 1024
+     - Sets in each slice, a power of two from 16 to 1024. Smaller values are
+       used by tests and by the layout build.
+   * - ``InQueueDepth``
+     - 16
+     - Entries of each per-port input queue in each slice
+   * - ``RspQueueDepth``
+     - 16
+     - Beats of each per-port response queue in each slice
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. The slave ports are packed arrays
+indexed by port number (``[3:0]``), and the master ports by slice number.
+
+.. list-table:: Clock, reset and sideband
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - The only clock (384 MHz in the reference flow)
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously, released inside the block
+       through a two-flop synchronizer
+   * - ``frame_sync``
+     - in
+     - 1
+     - Single-cycle pulse, synchronous to ``clk``, that commits an armed
+       shadow configuration
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, active high, the OR of the enabled status bits
+
+.. list-table:: AXI4 slave port ``p`` (prefix ``s_axi_``, each signal ``[3:0]`` over ports)
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+     - Notes
+   * - AW
+     - ``awvalid awready awid[7:0] awaddr[39:0] awlen[7:0] awsize[2:0]
+       awburst[1:0] awlock awcache[3:0] awprot[2:0] awqos[3:0]
+       awregion[3:0] awuser[4:0]``
+     - ``awcache``, ``awprot``, ``awqos`` and ``awregion`` are ignored
+   * - W
+     - ``wvalid wready wdata[255:0] wstrb[31:0] wlast``
+     - No write interleaving (AXI4)
+   * - B
+     - ``bvalid bready bid[7:0] bresp[1:0]``
+     -
+   * - AR
+     - ``arvalid arready arid[7:0] araddr[39:0] arlen[7:0] arsize[2:0]
+       arburst[1:0] arlock arcache[3:0] arprot[2:0] arqos[3:0]
+       arregion[3:0] aruser[4:0]``
+     - As AW
+   * - R
+     - ``rvalid rready rid[7:0] rdata[255:0] rresp[1:0] rlast``
+     -
+
+.. list-table:: AXI4 master port ``s`` (prefix ``m_axi_``, each signal ``[3:0]`` over slices)
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+     - Notes
+   * - AW
+     - ``awvalid awready awid[5:0] awaddr[39:0] awlen[7:0] awsize[2:0]
+       awburst[1:0] awcache[3:0] awprot[2:0]``
+     - Always one line: ``awlen`` 1, ``awsize`` 5, INCR, 64-byte aligned,
+       ``awcache`` ``0011``, ``awprot`` ``000``
+   * - W
+     - ``wvalid wready wdata[255:0] wstrb[31:0] wlast``
+     - Two beats, lower half first
+   * - B
+     - ``bvalid bready bid[5:0] bresp[1:0]``
+     - ``bready`` is high whenever a write is outstanding
+   * - AR
+     - ``arvalid arready arid[5:0] araddr[39:0] arlen[7:0] arsize[2:0]
+       arburst[1:0] arcache[3:0] arprot[2:0]``
+     - As AW
+   * - R
+     - ``rvalid rready rid[5:0] rdata[255:0] rresp[1:0] rlast``
+     - ``rready`` is always high once reset is released
+
+.. list-table:: APB slave
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``psel penable pwrite``
+     - in
+     - 1
+     - APB3 control
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address of a 32-bit register
+   * - ``pwdata`` / ``prdata``
+     - in / out
+     - 32
+     - Write and read data
+   * - ``pready``
+     - out
+     - 1
+     - Always high (no wait states)
+   * - ``pslverr``
+     - out
+     - 1
+     - Unmapped address, or a write to a read-only register
+
+Sideband in AxUSER
+------------------
+
+AxUSER is the block's own sideband, not a standard encoding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Meaning
+   * - [2:0]
+     - partition
+     - Partition of the requester. Allocation is confined to this
+       partition's active way mask.
+   * - [3]
+     - stash
+     - On a write: a write line that covers all 64 bytes allocates without
+       reading DRAM. Ignored on reads.
+   * - [4]
+     - consume-once
+     - On a read: every line the burst touches is dropped after it is read,
+       even if dirty, without write-back. Ignored on writes.
+
+Address mapping
+---------------
+
+The line address is ``a[39:6]``. The slice of a line is
+``a[7:6] ^ a[9:8] ^ a[11:10] ^ a[13:12]``, so power-of-two strides up to
+8 KiB spread over all slices. Within a slice the set index is
+``a[8+log2(SetsPerSlice)-1:8]`` and the tag is everything above it. The
+memory side sees the full line address, so DRAM addresses equal the request
+addresses.
+
+Bursts
+------
+
+The slave ports take INCR, WRAP and FIXED bursts of every size from 1 to 32
+bytes and every legal length, narrow and unaligned ones included. The port
+splits a burst into line requests, one for each 64-byte line it touches (a
+FIXED burst makes one line request for each beat). Masters must keep bursts
+inside 4 KiB as AXI4 requires.
+
+Exclusive accesses (``AxLOCK`` = 1) are treated as normal accesses and
+answered OKAY, which tells the master that exclusive access is not supported.
+The block never answers EXOKAY or DECERR.
+
+Read data and order
+-------------------
+
+R beats carry data on the byte lanes that AXI4 assigns to each beat. Lanes
+outside the beat's bytes are undefined.
+
+Reads with the same ID on one port return in AR order, burst by burst. Reads
+with different IDs may return in any order, and their beats may interleave,
+but only at 64-byte line boundaries of the bursts. ``rlast`` marks the last
+beat of each burst.
+
+Write responses
+---------------
+
+A write burst gets its B once every line it touches has been ordered in its
+slice (see below) and every older burst with the same ID on the same port has
+had its B. Bursts with the same ID on one port therefore get their B in AW
+order. Bursts with different IDs may get B in any order.
+
+A line write counts as ordered at these points:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Ordered when
+   * - Write hit
+     - It passes the slice's tag pipeline and updates the line
+   * - Write miss in a partition with a non-empty mask
+     - Its MSHR installs the line, with the write merged
+   * - Full-line write with the stash bit
+     - It allocates the line (hit or miss), without a DRAM read
+   * - Write miss in a partition with an empty mask
+     - Its data is in the eviction buffer, which will write it to DRAM
+
+Ordering of requests to one line
+--------------------------------
+
+Every read and write line request to a line goes through the slice that owns
+the line, and that slice applies them one at a time. A line request is
+applied atomically: a read line request sees either all or none of the bytes
+of a given write line request. The order in which a slice applies requests to
+one line is called the line order below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet on one line
+     - Outcome
+   * - Two writes from the same port
+     - Applied in AW order, whatever their IDs
+   * - A read and a write from the same port
+     - The order is free unless the AR handshake comes after the write's B,
+       in which case the read sees the write
+   * - Requests from different ports
+     - The order is free. The line order is one total order that every
+       port's reads observe
+   * - Two reads with the same ID on the same port
+     - The later read never returns, for any byte, a value older in line
+       order than the one the earlier read returned
+   * - A write and a read whose AR handshake is after the write's B
+     - The read returns the write's bytes or newer ones
+
+Each byte of a read returns the value of the last write to that byte that
+precedes the read in line order, or the DRAM contents if there is none since
+the line was last fetched.
+
+For a reference model this means: a read of a byte must return a value that
+was current for that byte at some instant between the read's AR handshake and
+its last R beat, where a write becomes current at some instant between its
+AW handshake and its B, and the sequence of values that one ID's reads
+observe never goes back.
+
+Consume-once reads
+------------------
+
+A read with the consume-once bit returns its bytes like an ordinary read.
+Then each line it touched is dropped from the cache without write-back, even
+if it is dirty, so the rest of the line is dropped too. After that, and until
+the next write to the line, the line reads what DRAM holds. DRAM holds every
+write-back of the line that the cache started before the consume-once read
+was ordered. A consume-once read that misses does not allocate.
+
+Writes that another port merges into the line while the consume-once read is
+in flight either precede it in line order, and are dropped with it, or follow
+it and stay in the cache.
+
+Partitions and epochs
+---------------------
+
+Each of the eight partitions has a 16-bit active way mask. A lookup hits in
+any way, whatever its partition, and a write hit updates the line where it
+is. A miss allocates only in a way of the requester's active mask, chosen by
+2-bit RRIP within that mask. A partition whose mask is empty never
+allocates. Its read misses fetch the line for that request only, and its
+write misses go to DRAM through the eviction buffer.
+
+At its address handshake a transaction takes a snapshot of its partition's
+active mask, and every line of the burst uses that snapshot. This snapshot is
+the transaction's epoch, so every transaction observes exactly one
+configuration.
+
+Software writes the shadow masks over APB and arms them. The next
+``frame_sync`` pulse, or the software commit command, copies all eight shadow
+masks to the active set in one cycle. A transaction whose address handshake
+is in the cycle after the commit, or later, uses the new masks; earlier
+transactions keep their snapshots. No port stalls at a commit.
+
+Ways a partition loses keep their lines, which stay hittable until they are
+evicted by a partition that owns the way.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Response
+   * - DRAM read error (RRESP SLVERR or DECERR) on a fill
+     - Nothing is installed. Every read target of the fill gets SLVERR on
+       the beats of that line. A write merged into the failed fill gets
+       SLVERR in its B and is not applied.
+   * - DRAM write error (BRESP not OKAY) on a write-back
+     - The write was already acknowledged to its master. The line address is
+       logged, the write-back error status bit is set, and ``irq`` rises if
+       enabled.
+   * - A read beat any of whose line data cannot be read
+     - ``rresp`` SLVERR on that beat. The B of a write burst is SLVERR if any
+       of its lines was answered with an error.
+
+Reset
+-----
+
+The block has one clock and one reset. ``rst_n`` resets every flop of
+control state as soon as it falls. Its release is synchronized to ``clk`` by
+two flops inside the block.
+
+Dirty data is lost at reset, and every transaction in flight on any port is
+abandoned. The DRAM controller is expected to be reset with the cache. While
+``rst_n`` is low every VALID and READY output is low.
+
+After the release, each slice clears its state one set per cycle, which
+takes ``SetsPerSlice`` cycles and a few more. Until every slice is clear,
+``awready``, ``wready`` and ``arready`` stay low on all slave ports. The
+first transfer offered in the cycle they rise is accepted. APB works from
+the first cycle after the synchronized release.
+
+Memory side
+-----------
+
+Each slice drives its own AXI4 master. Fills use ``arid`` equal to the index
+of the MSHR (0 to 31). Write-backs use an ``awid`` that is a 6-bit hash of
+the line address, so two write-backs of one line always share an ID and the
+DRAM controller keeps them in order. A slice never sends AW for a line while
+an older write-back of the same line has not sent its own. Read data may
+return in any order across IDs. Write-backs are sent on channels that never
+wait for reads.
+
+.. include:: registers.rst

@@ -1,0 +1,10 @@
+# Team tools: simulator, synthesis, router and equivalence checker
+
+# Simulator
+SIM_CMD ?= poppy sim
+SIM_SEED_OPT ?= --seed
+SIM_PARAM_OPT ?= -G
+SIM_RANDOM_INIT_OPT ?= --two-state=random:1 --two-state-module lnd_llc
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+ELAB_CMD ?= gatesyn lint --rules chip --no-latches
