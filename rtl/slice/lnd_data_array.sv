@@ -1,0 +1,189 @@
+// Slice data array
+
+module lnd_data_array
+  import lnd_pkg::*;
+#(
+    parameter int SetsPerSlice = 1024
+) (
+    input  logic    clk,
+    input  logic    rst_n,
+    input  logic    tag_data_req_valid_s3,
+    input  da_req_t tag_data_req_s3,
+    input  logic    tag_data_wr_valid_s6,
+    // The S6 port always writes, so its write bit is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  da_req_t tag_data_wr_s6,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic    data_tag_rsp_valid_s5,
+    output da_rsp_t data_tag_rsp_s5
+);
+
+  localparam int NumBanks = 4;
+  localparam int BankBits = $clog2(NumBanks);
+  localparam int SetBits = $clog2(SetsPerSlice);
+  localparam int BankDepth = SetsPerSlice / NumBanks * NumWays;
+  localparam int RowWidth = $clog2(BankDepth);
+  localparam int GranuleBits = 64;
+  localparam int CheckBits = 8;
+  localparam int CodeBits = GranuleBits + CheckBits;
+
+  // A poisoned granule stores its check bits inverted. The syndrome is then all
+  // ones, an even weight, which the decoder reports as uncorrectable.
+  localparam logic [CheckBits-1:0] PoisonCheck = '1;
+
+  typedef logic [BankBits-1:0] bank_idx_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [GranuleBits-1:0] granule_t;
+  typedef logic [CheckBits-1:0] check_t;
+  typedef logic [CodeBits-1:0] code_t;
+  typedef logic [GranulesPerLine-1:0] gran_mask_t;
+
+  bank_idx_t                                             req_bank_s3;
+  row_t                                                  req_row_s3;
+  bank_idx_t                                             wr_bank_s6;
+  row_t                                                  wr_row_s6;
+  check_t     [GranulesPerLine-1:0]                      req_check_s3;
+  check_t     [GranulesPerLine-1:0]                      wr_check_s6;
+  code_t      [GranulesPerLine-1:0]                      req_code_s3;
+  code_t      [GranulesPerLine-1:0]                      wr_code_s6;
+
+  logic       [       NumBanks-1:0]                      bank_wr_hit;
+  logic       [       NumBanks-1:0]                      bank_req_hit;
+  logic       [       NumBanks-1:0][GranulesPerLine-1:0] ram_en;
+  logic       [       NumBanks-1:0]                      ram_we;
+  row_t       [       NumBanks-1:0]                      ram_row;
+  code_t      [       NumBanks-1:0][GranulesPerLine-1:0] ram_wdata;
+  code_t      [       NumBanks-1:0][GranulesPerLine-1:0] ram_rdata_s4;
+
+  logic                                                  read_s3;
+  logic                                                  read_valid_s4_q;
+  bank_idx_t                                             read_bank_s4_q;
+  gran_mask_t                                            read_gran_s4_q;
+  code_t      [GranulesPerLine-1:0]                      read_code_s4;
+  granule_t   [GranulesPerLine-1:0]                      read_data_s4;
+  gran_mask_t                                            read_corrected_s4;
+  gran_mask_t                                            read_uncorrectable_s4;
+
+  logic                                                  rsp_valid_s5_q;
+  da_rsp_t                                               rsp_s5_q;
+
+  // Bank and row of each access
+  assign req_bank_s3 = tag_data_req_s3.set[BankBits-1:0];
+  assign req_row_s3  = {tag_data_req_s3.set[SetBits-1:BankBits], tag_data_req_s3.way};
+  assign wr_bank_s6  = tag_data_wr_s6.set[BankBits-1:0];
+  assign wr_row_s6   = {tag_data_wr_s6.set[SetBits-1:BankBits], tag_data_wr_s6.way};
+
+  // Encode both write sources
+  for (genvar granule = 0; granule < GranulesPerLine; granule++) begin : g_encode
+    lnd_secded_enc u_req_enc (
+        .data (tag_data_req_s3.data[granule*GranuleBits+:GranuleBits]),
+        .check(req_check_s3[granule])
+    );
+
+    lnd_secded_enc u_wr_enc (
+        .data (tag_data_wr_s6.data[granule*GranuleBits+:GranuleBits]),
+        .check(wr_check_s6[granule])
+    );
+
+    assign req_code_s3[granule] = {
+      req_check_s3[granule] ^ (tag_data_req_s3.poison[granule] ? PoisonCheck : '0),
+      tag_data_req_s3.data[granule*GranuleBits+:GranuleBits]
+    };
+    assign wr_code_s6[granule] = {
+      wr_check_s6[granule] ^ (tag_data_wr_s6.poison[granule] ? PoisonCheck : '0),
+      tag_data_wr_s6.data[granule*GranuleBits+:GranuleBits]
+    };
+  end
+
+  // Steer each bank to its access. The S6 write wins, and the tag pipeline keeps
+  // the S3 access off its bank.
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      bank_wr_hit[bank]  = tag_data_wr_valid_s6 && (wr_bank_s6 == bank_idx_t'(bank));
+      bank_req_hit[bank] = tag_data_req_valid_s3 && (req_bank_s3 == bank_idx_t'(bank));
+      if (bank_wr_hit[bank]) begin
+        ram_en[bank]    = tag_data_wr_s6.gran_en;
+        ram_we[bank]    = 1'b1;
+        ram_row[bank]   = wr_row_s6;
+        ram_wdata[bank] = wr_code_s6;
+      end else begin
+        ram_en[bank]    = bank_req_hit[bank] ? tag_data_req_s3.gran_en : '0;
+        ram_we[bank]    = tag_data_req_s3.write;
+        ram_row[bank]   = req_row_s3;
+        ram_wdata[bank] = req_code_s3;
+      end
+    end
+  end
+
+  // Columns
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    for (genvar column = 0; column < GranulesPerLine; column++) begin : g_column
+      lnd_ram_sp #(
+          .Depth(BankDepth),
+          .Width(CodeBits)
+      ) u_ram (
+          .clk  (clk),
+          .en   (ram_en[bank][column]),
+          .we   (ram_we[bank]),
+          .addr (ram_row[bank]),
+          .wdata(ram_wdata[bank][column]),
+          .rdata(ram_rdata_s4[bank][column])
+      );
+    end
+  end
+
+  // Track the read into S4
+  assign read_s3 = tag_data_req_valid_s3 && !tag_data_req_s3.write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s4_q <= 1'b0;
+    end else begin
+      read_valid_s4_q <= read_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_s3) begin
+      read_bank_s4_q <= req_bank_s3;
+      read_gran_s4_q <= tag_data_req_s3.gran_en;
+    end
+  end
+
+  // Check and correct the read bank
+  assign read_code_s4 = ram_rdata_s4[read_bank_s4_q];
+
+  for (genvar granule = 0; granule < GranulesPerLine; granule++) begin : g_decode
+    lnd_secded_dec u_dec (
+        .code_data    (read_code_s4[granule][GranuleBits-1:0]),
+        .code_check   (read_code_s4[granule][CodeBits-1:GranuleBits]),
+        .data         (read_data_s4[granule]),
+        .corrected    (read_corrected_s4[granule]),
+        .uncorrectable(read_uncorrectable_s4[granule])
+    );
+  end
+
+  // Register the result for S5, zero for granules not read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_s5_q <= 1'b0;
+    end else begin
+      rsp_valid_s5_q <= read_valid_s4_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_s4_q) begin
+      for (int granule = 0; granule < GranulesPerLine; granule++) begin
+        rsp_s5_q.data[granule*GranuleBits+:GranuleBits] <=
+            read_gran_s4_q[granule] ? read_data_s4[granule] : '0;
+      end
+      rsp_s5_q.corrected     <= read_corrected_s4 & read_gran_s4_q;
+      rsp_s5_q.uncorrectable <= read_uncorrectable_s4 & read_gran_s4_q;
+    end
+  end
+
+  assign data_tag_rsp_valid_s5 = rsp_valid_s5_q;
+  assign data_tag_rsp_s5 = rsp_s5_q;
+
+endmodule
