@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Run the mutants of dv/mutants/mutants.tsv.
+
+Each mutant is applied to a copy of the project and its named test is run on
+that copy. A mutant is killed when the test fails, its cycle watchdog
+included. A build error or a wall-clock time-out is no kill.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
+
+
+def load(path):
+    lines = path.read_text().splitlines()
+    head = lines[0].split("\t")
+    return [dict(zip(head, l.split("\t"))) for l in lines[1:] if l.strip()]
+
+
+def apply(copy, row):
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    hits = [i for i, l in enumerate(lines) if l.strip() == row["old"]]
+    if not hits:
+        return "line gone"
+    index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return None
+
+
+def run_one(row, out):
+    copy = out / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for part in ("rtl", "dv"):
+        shutil.copytree(ROOT / part, copy / part)
+    problem = apply(copy, row)
+    if problem:
+        return row, "not applied", problem
+    env = dict(os.environ)
+    env["TEST_TIMEOUT"] = os.environ.get("MUTANT_TIMEOUT", "600")
+    proc = subprocess.run(
+        [sys.executable, str(copy / "dv" / "regress.py"), "--list",
+         str(ROOT / "dv" / "tests.list"), "--only", "^" + re.escape(row["test"]) + "$",
+         "--out", str(copy / "build"), "-j", "2"],
+        cwd=copy, env=env, capture_output=True, text=True,
+    )
+    text = proc.stdout + proc.stderr
+    if "BUILD FAILED" in text:
+        return row, "build error", "no kill"
+    if "wall-clock time-out" in text:
+        return row, "time-out", "no kill"
+    if re.search(r"^\s*FAIL\s", text, re.M):
+        return row, "killed", ""
+    if re.search(r"^0 passed, 0 failed", text, re.M) or "no test selected" in text:
+        return row, "no test", "test not found"
+    return row, "survived", ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", default="", help="comma-separated units to run")
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+
+    rows = load(TABLE)
+    if args.units:
+        wanted = set(args.units.split(","))
+        rows = [r for r in rows if r["unit"] in wanted]
+    waived = {r["id"]: r["reason"] for r in load(WAIVED)} if WAIVED.exists() else {}
+    out = ROOT / "build" / "mutants"
+    print(f"mutants: {len(rows)} to run (deliberate test bugs, applied to copies)", flush=True)
+    killed = survived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, state, note in pool.map(lambda r: run_one(r, out), rows):
+            if state == "killed":
+                killed += 1
+            elif row["id"] in waived:
+                state = f"waived ({waived[row['id']]})"
+            else:
+                survived += 1
+            print(f"  {row['id']} {row['unit']:12} {state:12} {row['test']} {note}", flush=True)
+    print(f"{killed} passed, {survived} failed")
+    return 1 if survived else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
