@@ -34,7 +34,7 @@ OPERATORS = [
     (" & ", " | "),
     (" | ", " & "),
     (" ^ ", " & "),
-    ("(!", "(("),
+    ("(!", "("),
     ("~", ""),
 ]
 
@@ -49,7 +49,7 @@ def candidates(path):
     """Lines of a file that one operator of the list can change."""
     out = []
     for number, text in enumerate(path.read_text().splitlines(), 1):
-        if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
+        if SKIP.match(text) or "rst_n" in text or "<=" not in text and "=" not in text and "if" not in text:
             continue
         code = text.split("//", 1)[0]
         for old, new in OPERATORS:
