@@ -1,0 +1,109 @@
+Crossbar
+========
+
+The crossbar (``lnd_xbar``) connects the four port front ends to the four
+slices. It carries line requests from each port to the input queues that sit
+at the slice side, response beats from each slice back to each port, and
+write acknowledges on a separate narrow link. Each direction is registered
+once.
+
+Request links
+-------------
+
+A port sends at most one flit per cycle, to one slice. The flit is taken when
+the port's valid is high and the crossbar's ready for the flit's slice is
+high. The flit is registered in the port's link register and reaches the
+input queue of that port in that slice in the next cycle. A read is one flit.
+A write sends one flit for each 32-byte half it carries, beat 0 first, and
+the link register keeps the first flit until the last one arrives. The
+whole line request is then written into the queue in one cycle.
+
+Ready counts queue entries, not flits. An entry is reserved when the last flit
+of a request is taken and freed when the slice commits it, so a request in
+the link register already holds its entry and no flit can be lost. Ready for a
+slice is high exactly while fewer than ``InQueueDepth`` entries are reserved.
+It comes from a counter register, so it does not depend on the port's valid
+in the same cycle.
+
+Input queues
+------------
+
+Each slice has one input queue per port, 16 entries deep by default
+(``InQueueDepth``, any depth of one or more). A queue has three pointers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pointer
+     - Moves on
+     - Meaning
+   * - write
+     - a request arriving from the link register
+     - next free entry
+   * - issue
+     - ``slice_xbar_req_issue``, or back to commit on ``slice_xbar_req_rewind``
+     - entry presented to the slice
+   * - commit
+     - ``slice_xbar_req_commit``
+     - oldest entry not yet committed
+
+The queue presents the entry at the issue pointer as ``xbar_slice_req``. An
+entry stays in the queue until it is committed, so a request rejected by the
+tag pipeline is presented again after the rewind, in its original order. When
+a rewind and an issue come in the same cycle, the rewind wins.
+
+When no entry waits at the issue pointer, the request in the link register is
+presented in the cycle it arrives, so an unloaded request does not pay for the
+queue. It is written into the queue in the same cycle, whether or not it is
+issued.
+
+The entries are held in a two-port RAM of ``InQueueDepth`` × 641 bits, read one
+cycle ahead at the next issue pointer. The RAM returns old data when the entry
+read is written in the same cycle, so the queue then takes the request from a
+copy of the last pushed request that the port's link keeps.
+
+Response queues
+---------------
+
+Each slice has one response queue per port, 16 beats deep by default
+(``RspQueueDepth``). The slice may push one beat per cycle into each of its
+queues and must hold a credit for it. It starts with ``RspQueueDepth`` credits
+for each queue and gets one back, in the cycle after, for every beat that
+leaves. A beat pushed into an empty queue can leave in the same cycle.
+
+Each port takes one beat per cycle from the four queues that hold beats for
+it, in round-robin order over the slices, and the beat is registered on its
+way to the port. A port never back-pressures the response link. Beats from
+one slice to one port keep their order.
+
+Write acknowledges
+------------------
+
+Each slice can send one acknowledge per port per cycle. Acknowledges are
+registered once and reach the port in the next cycle, with no queue and no
+back-pressure.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - Port flit taken to request presented to an idle slice queue
+     - 1
+   * - Beat pushed by a slice to beat at an idle port
+     - 1
+   * - Beat leaving a response queue to its credit at the slice
+     - 1
+   * - Write acknowledge from the slice to the port
+     - 1
+
+Reset
+-----
+
+All pointers, counters and valid registers are reset, and the queues come out
+of reset empty with every credit at the slice. The request link's ready is
+high in reset, because it only reflects free entries. This is safe because the
+ports are reset with the crossbar and offer no flit while in reset.
