@@ -153,7 +153,8 @@ indexed by port number (``[3:0]``), and the master ports by slice number.
    * - ``pready``
      - out
      - 1
-     - Always high (no wait states)
+     - Low during reset and in the first cycle after its release, high
+       after that (no wait states)
    * - ``pslverr``
      - out
      - 1

@@ -1,0 +1,178 @@
+Registers
+---------
+
+You control the partitions through 32-bit registers on the APB port. Every
+register sits on a word-aligned offset in the 4 KiB window. Bits that a table
+below does not list read as zero and ignore what you write. The C header
+``sw/lnd_llc_regs.h`` holds the same offsets, fields and reset values.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x4C4E4459``
+     - Identifies the block
+   * - ``0x004``
+     - ``VERSION``
+     - RO
+     - ``0x00010000``
+     - Major version in [31:16], minor version in [15:0]
+   * - ``0x008``
+     - ``STATUS``
+     - RO
+     - ``0x00000000``
+     - Reset clear state
+   * - ``0x010``
+     - ``COMMIT_CTRL``
+     - RW
+     - ``0x00000000``
+     - Arms the shadow masks for the next frame sync, or commits them at once
+   * - ``0x020``
+     - ``IRQ_STATUS``
+     - W1C
+     - ``0x00000000``
+     - Interrupt status
+   * - ``0x024``
+     - ``IRQ_ENABLE``
+     - RW
+     - ``0x00000000``
+     - Interrupt enables, one for each status bit
+   * - ``0x030``
+     - ``WB_ERR_ADDR_LO``
+     - RO
+     - ``0x00000000``
+     - Address bits [31:6] of the first logged write-back error
+   * - ``0x034``
+     - ``WB_ERR_ADDR_HI``
+     - RO
+     - ``0x00000000``
+     - Address bits [39:32] of the first logged write-back error
+   * - ``0x038``
+     - ``WB_ERR_COUNT``
+     - RO
+     - ``0x00000000``
+     - Write-back errors since the log was last cleared
+   * - ``0x040`` + 4 × *n*
+     - ``SHADOW_MASK``\ *n*
+     - RW
+     - ``0x0000FFFF``
+     - Shadow way mask of partition *n* (0 to 7)
+   * - ``0x080`` + 4 × *n*
+     - ``ACTIVE_MASK``\ *n*
+     - RO
+     - ``0x0000FFFF``
+     - Active way mask of partition *n* (0 to 7)
+
+Every other offset, and every address whose two low bits are not zero, is
+reserved. An access to it answers PSLVERR, reads zero and changes nothing.
+A write to a read-only register also answers PSLVERR and changes nothing.
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``STATUS``
+     - [0]
+     - ``CLEAR_DONE``
+     - 1 once every slice has cleared its state after reset. The slave
+       ports accept requests from then on.
+   * - ``COMMIT_CTRL``
+     - [0]
+     - ``ARM``
+     - Write 1 to commit the shadow masks at the next ``frame_sync`` pulse.
+       The block clears it when it commits. Write 0 to withdraw the request.
+   * - ``COMMIT_CTRL``
+     - [1]
+     - ``COMMIT``
+     - Write 1 to commit the shadow masks at once, whether or not ``ARM`` is
+       set. It clears ``ARM``. Reads as zero.
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - [0]
+     - ``COMMIT_DONE``
+     - Set when the shadow masks are copied to the active masks
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - [1]
+     - ``WB_ERR``
+     - Set when a write-back to DRAM gets a BRESP other than OKAY. Writing 1
+       to this status bit also clears the error log.
+   * - ``WB_ERR_ADDR_LO``
+     - [31:6]
+     - ``ADDR``
+     - Bits [31:6] of the line address of the first error in the log.
+       Bits [5:0] read as zero.
+   * - ``WB_ERR_ADDR_HI``
+     - [7:0]
+     - ``ADDR``
+     - Bits [39:32] of that line address
+   * - ``WB_ERR_COUNT``
+     - [15:0]
+     - ``COUNT``
+     - Number of errors in the log. It stops at 65535.
+   * - ``SHADOW_MASK``\ *n*, ``ACTIVE_MASK``\ *n*
+     - [15:0]
+     - ``WAYS``
+     - Bit *w* set allows partition *n* to allocate in way *w*
+
+Bus timing
+~~~~~~~~~~
+
+The port is an APB3 slave. ``pready`` is high in every cycle except while the
+block is in reset and in the first cycle after the synchronized release, so a
+transfer whose setup phase falls in reset waits until then. A transfer that
+starts in the first cycle after the release, or later, has no wait states.
+
+A write takes effect at the end of the cycle in which its access phase
+completes. A read returns the register's value in the cycle before the access
+phase completes. ``pslverr`` is high only in the access phase.
+
+Changing the partition configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+You write the new masks into ``SHADOW_MASK0`` to ``SHADOW_MASK7`` while the
+old ones stay in force, then write 1 to ``COMMIT_CTRL.ARM``. At the next
+``frame_sync`` pulse all eight shadow masks are copied to the active masks in
+the cycle of the pulse, ``ARM`` clears and ``IRQ_STATUS.COMMIT_DONE`` is set.
+A ``frame_sync`` pulse while ``ARM`` is clear changes nothing. When no frame
+sync is running, you write 1 to ``COMMIT_CTRL.COMMIT`` instead, and the copy
+happens in the cycle that the write completes.
+
+The copy takes the shadow masks as they are in the commit cycle. A shadow
+write that completes in that cycle reaches the active masks only with the
+next commit. A write to ``COMMIT_CTRL`` in the commit cycle sets ``ARM`` as
+written, so you can arm again for the following frame without losing the
+request.
+
+You can read the active masks back from ``ACTIVE_MASK0`` to
+``ACTIVE_MASK7``. A mask of zero keeps its partition from allocating.
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is high whenever a bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``. You clear a status bit by writing 1 to it. If its event
+happens again in the cycle of the clearing write, the bit stays set.
+
+Write-back error log
+~~~~~~~~~~~~~~~~~~~~
+
+The log keeps the line address of the first write-back error since it was
+last cleared and counts every error. When several slices report an error in
+the same cycle, the lowest-numbered slice's address is kept. To clear the log
+you write 1 to ``IRQ_STATUS.WB_ERR``. Errors reported in the cycle of that
+write start the new log.
