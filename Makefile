@@ -14,7 +14,7 @@ JOBS ?= $(shell nproc)
 #   UNUSEDPARAM: the package holds figures that some builds do not use
 VERILATOR_LINT := verilator -Wall --lint-only -Wno-UNUSEDPARAM
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model mutants clean
 
 all: lint test elab
 
@@ -42,3 +42,9 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Mutants whose units pass their own tests; these are deliberate test bugs
+MUTANT_UNITS ?= evict,data_array
+
+mutants:
+	python3 dv/mutants/run.py --units $(MUTANT_UNITS)

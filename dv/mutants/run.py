@@ -64,9 +64,9 @@ def run_one(row, out):
         return row, "time-out", "no kill"
     if re.search(r"^\s*FAIL\s", text, re.M):
         return row, "killed", ""
-    if re.search(r"^0 passed, 0 failed", text, re.M) or "no test selected" in text:
-        return row, "no test", "test not found"
-    return row, "survived", ""
+    if re.search(r"^1 passed, 0 failed", text, re.M):
+        return row, "survived", ""
+    return row, "error", "test did not run: " + text.strip().splitlines()[-1][:80]
 
 
 def main():
@@ -75,6 +75,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
+    if not os.environ.get("SIM_CMD"):
+        sys.exit("SIM_CMD is not set; run through make")
     rows = load(TABLE)
     if args.units:
         wanted = set(args.units.split(","))
