@@ -11,8 +11,12 @@ BUILD := build
 JOBS ?= $(shell nproc)
 
 # Lint waivers, each with its reason
-#   UNUSEDPARAM: the package holds figures that some builds do not use
+#   UNUSEDPARAM, unused-package-parameter: the package holds figures and
+#     codes that some units do not use
+#   unused-but-set-variable: some signals are read only by the bound checkers
 VERILATOR_LINT := verilator -Wall --lint-only -Wno-UNUSEDPARAM
+SLANG_LINT := slang -Weverything -Werror -Wno-unused-package-parameter \
+  -Wno-unused-but-set-variable
 
 .PHONY: all lint test elab model mutants clean
 
@@ -23,7 +27,7 @@ lint:
 	$(VERILATOR_LINT) --top-module $(TOP) -f $(RTL_FILES)
 	$(VERILATOR_LINT) --top-module $(TOP) -f $(RTL_FILES) -GSetsPerSlice=16
 	@echo "lint: slang on $(TOP)"
-	slang --top $(TOP) -f $(RTL_FILES) -Weverything
+	$(SLANG_LINT) --top $(TOP) -f $(RTL_FILES)
 	@echo "lint: passed"
 
 test:
@@ -44,7 +48,7 @@ clean:
 	rm -rf $(BUILD)
 
 # Mutants whose units pass their own tests; these are deliberate test bugs
-MUTANT_UNITS ?= evict,data_array
+MUTANT_UNITS ?= evict,data_array,xbar,part_ctrl
 
 mutants:
 	python3 dv/mutants/run.py --units $(MUTANT_UNITS)

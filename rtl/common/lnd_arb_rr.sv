@@ -22,7 +22,7 @@ module lnd_arb_rr #(
   // Move priority past the grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      priority_q <= NumReq'(1);
+      priority_q <= {{(NumReq - 1) {1'b0}}, 1'b1};
     end else if (advance && |gnt) begin
       priority_q <= {gnt[NumReq-2:0], gnt[NumReq-1]};
     end

@@ -17,6 +17,9 @@ module lnd_fifo #(
     output logic [CountWidth-1:0] count
 );
 
+  localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
+  localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
+
   logic [Width-1:0] store_q[Depth];
   logic [PtrWidth-1:0] write_ptr_q;
   logic [PtrWidth-1:0] read_ptr_q;
@@ -24,7 +27,7 @@ module lnd_fifo #(
 
   // Pointer step with wrap at a depth that need not be a power of two
   function automatic logic [PtrWidth-1:0] next_ptr(logic [PtrWidth-1:0] ptr);
-    return (ptr == PtrWidth'(Depth - 1)) ? '0 : ptr + 1'b1;
+    return (ptr == LastPtr) ? '0 : ptr + 1'b1;
   endfunction
 
   // Pointers and count
@@ -55,7 +58,7 @@ module lnd_fifo #(
 
   assign head_data = store_q[read_ptr_q];
   assign empty = (count_q == '0);
-  assign full = (count_q == CountWidth'(Depth));
+  assign full = (count_q == FullCount);
   assign count = count_q;
 
 endmodule

@@ -153,6 +153,8 @@ package lnd_pkg;
   typedef struct packed {line_addr_t line_addr;} wb_err_t;
 
   // Slice of a line address
+  // Only the folded bits are read, so the rest of the argument is unused
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic slice_idx_t slice_of(line_addr_t line_addr);
     return slice_idx_t'(line_addr[1:0] ^ line_addr[3:2] ^ line_addr[5:4] ^ line_addr[7:6]);
   endfunction
@@ -163,5 +165,6 @@ package lnd_pkg;
     set_mask = set_idx_t'((1 << set_bits) - 1);
     return set_idx_t'(line_addr[SetIdxWidth+1:2]) & set_mask;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

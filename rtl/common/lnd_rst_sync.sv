@@ -8,7 +8,10 @@ module lnd_rst_sync #(
     output logic rst_n_sync
 );
 
+  // The last stage drives the asynchronous resets of the block by design
+  /* verilator lint_off SYNCASYNCNET */
   logic [Stages-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release on the clock after the last stage
   always_ff @(posedge clk or negedge rst_n_async) begin
