@@ -1,0 +1,225 @@
+Slice tag pipeline and MSHRs
+============================
+
+Every access to the tags, state and data of a slice goes through its tag
+pipeline (``lnd_tag_pipe``), one slot per cycle. The pipeline looks up the
+line, decides what the request does and drives the data array, the eviction
+buffer and the 32 MSHRs (``lnd_mshr``). ``lnd_slice`` holds these units and
+the memory side described in the memory side note. This note describes the
+pipeline and the MSHRs as you see them from the crossbar and from the other
+units of the slice.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S0
+     - Choose the slot. Read the state RAM and the 16 tag RAMs for its set, or
+       write the tag of an install
+   * - S1
+     - Take the forwarded state if the slot two ahead wrote this set. Compare
+       tags, look up the MSHRs and the eviction buffer, choose the victim
+   * - S2
+     - Decide: hit, merge, allocate, write around, replay, install or reject.
+       Update the MSHR, allocate an eviction entry, write the state RAM
+   * - S3
+     - Present the data array access: a read, a whole-granule write, or the
+       read of a read-modify-write
+   * - S4
+     - Data array read and SECDED correction
+   * - S5
+     - Merge a partial write into the line read at S3, form the response
+   * - S6
+     - First response beat, write ack, write of a read-modify-write, line data
+       into the eviction buffer. A second response beat follows one cycle later
+
+The slot sources, in priority order, are MSHR installs, MSHR target replays and
+the four port input queues in round-robin order. The source list is a vector in
+``lnd_slice_pkg``, so further sources slot in between the replays and the port
+queues. A source is eligible only if none of the holds below applies to it.
+
+Tables
+~~~~~~
+
+A slice has one single-port tag RAM per way (``SetsPerSlice`` entries of tag
+and owner partition) and one 1R1W state RAM. A state entry holds, per way, the
+valid, dirty and reserved bits and a 2-bit RRPV. Only install slots write the
+tag RAMs. Every slot reads the state at S0 and writes the whole entry at S2.
+After reset the state RAM is cleared one set per cycle, and no slot issues
+before ``slice_ctrl_clear_done`` rises, ``SetsPerSlice`` cycles after the
+release of reset.
+
+Replacement
+~~~~~~~~~~~
+
+A lookup hits in any way, whatever the partition that owns it. A miss chooses
+its victim at S1 among the ways of the request's mask that are not reserved.
+Invalid ways go first (lowest way), then the lowest way with the highest RRPV.
+When no candidate has RRPV 3, every candidate is aged by the same step at S2,
+so ways outside the mask keep their RRPV. A hit sets the RRPV to 0 and an
+install sets it to 2. A miss whose mask has no candidate is rejected.
+
+Reserved ways
+~~~~~~~~~~~~~
+
+An allocating miss reserves its victim way in the same state write that
+invalidates the victim. The way stays reserved through the install and until
+the MSHR has served its last target, so a line whose MSHR still has targets to
+replay is never chosen as a victim. The slot that serves the last target
+clears the bit.
+
+Requests and outcomes
+---------------------
+
+.. list-table:: Outcome at S2 of a port request
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - An MSHR holds the line and has not offered its install
+     - Merge: a read appends a target, a write merges its bytes into the line
+       buffer and appends an ack target. A full target list rejects
+   * - An MSHR holds the line in any other phase, or is non-allocating
+     - Reject
+   * - Read hit
+     - Response, RRPV 0. A consume-once read also invalidates the line, dirty
+       or not, without write-back
+   * - Write hit
+     - Whole granules written at S3, or a read-modify-write of the partly
+       written granules (read at S3, written at S6). Line dirty, RRPV 0, ack at
+       S6
+   * - Miss, eviction entry of the line partly written
+     - Reject until that entry retires
+   * - Write miss, empty mask
+     - Eviction entry with the write's bytes and strobes, ack at S6
+   * - Read miss, empty mask or consume-once
+     - Non-allocating MSHR: the line is fetched for this read only and
+       answered from the MSHR's line buffer
+   * - Other misses
+     - MSHR, victim reserved, eviction entry and victim read at S3 if the
+       victim is dirty. A full-line write with the stash bit reads nothing
+       from DRAM
+   * - No MSHR, eviction entry or victim available
+     - Reject
+
+A miss that matches a full-line eviction entry copies the line from the
+youngest such entry instead of reading DRAM. The entry is pinned at S2 and
+unpinned by the copy. An entry that retires in the cycle of the S1 match, or
+in the S2 cycle, is treated as absent, and the miss reads DRAM, which already
+holds the line.
+
+MSHRs
+-----
+
+An MSHR holds the line address, the reserved way, the owner partition, its
+phase, up to eight targets in arrival order and a line buffer with a byte mask.
+
+.. list-table:: MSHR phases
+   :header-rows: 1
+
+   * - Phase
+     - Meaning
+   * - Fetch
+     - AR waiting to be sent (ARID is the MSHR index), then both R beats
+   * - Copy
+     - Copy request to the eviction buffer, then the copied line
+   * - Ready
+     - Line complete, install offered to the pipeline
+   * - Install
+     - Install slot between S0 and S2
+   * - Replay
+     - Targets served one slot each, oldest first
+
+Fill data merge under the bytes already written. A fill with an error on
+either beat installs nothing. Its MSHR goes to Replay, every read target gets
+SLVERR on its beats, every write target gets an SLVERR ack, and the last
+target releases the way. A non-allocating MSHR goes to Replay as soon as its
+line is complete.
+
+The install slot writes the tag at S0, the state at S2 (valid, dirty if any
+byte was written, RRPV 2) and the whole line at S3. Then each target takes a
+replay slot in order. A write target produces its ack at S6. A read target is
+an ordinary lookup that hits the installed line. If the line has gone (a
+consume-once target dropped it), the replay misses and the MSHR is re-armed
+with a new fill into its own reserved way, keeping its remaining targets.
+Each MSHR has at most one replay in flight.
+
+Hazards
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hazard
+     - Handling
+   * - A slot reads the state of a set written at S2 in the same cycle
+     - S0 never issues a slot to the set of the slot in S1. The slot two
+       behind takes the S2 write from a forward register at S1
+   * - A write merges after the install has taken the line buffer
+     - An MSHR takes no merges from the cycle its install is offered. The
+       request is rejected, and its retry hits the installed line
+   * - Partial write followed by another access to the line
+     - S0 issues nothing to the set of a marked partial write between S1 and
+       S5. No slot whose S3 falls in the cycle of that S6 write uses its bank
+   * - Two MSHRs evicting each other's lines with a one-way mask
+     - A line stays reserved until its MSHR has served its last target, so it
+       is never a victim before its reads are answered
+   * - Reads of one ID seeing data go backwards
+     - Port requests to a line whose MSHR is replaying are rejected until the
+       MSHR retires
+   * - Replay misses after a consume-once target dropped the line
+     - Re-arm into the MSHR's own way, keeping its targets
+   * - Eviction entry retires in the cycle it is matched
+     - The retirement is forwarded to S2, and the miss reads DRAM
+   * - Second response beat meets the next slot's first beat
+     - S0 holds a response to the port of a two-beat read in S1 for one
+       cycle
+
+Reject and retry
+~~~~~~~~~~~~~~~~
+
+A rejected port request rewinds its input queue, and the younger slots of that
+queue in S0 and S1 are squashed, so the order of requests from one port is
+kept. The queue then issues nothing until a wake-up: an MSHR installs or serves
+a target, or an eviction entry retires. A wake-up in the cycle of the reject
+or the one before it counts, so none is missed. Port requests reserve no MSHR
+or eviction entry at issue, which keeps hits flowing while the pools are
+empty. Instead, the first request rejected for want of an MSHR or an eviction
+entry becomes the holder, and other queues may take an entry only while more
+than one is free. The holder keeps its claim until it passes S2, so it makes
+progress whatever the other queues do. A rejected replay waits for the next
+wake-up in the same way.
+
+Port promises
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Promise
+   * - ``slice_xbar_req_issue``
+     - Only while ``xbar_slice_req_valid`` is high, at most one queue per
+       cycle, and not before ``slice_ctrl_clear_done``
+   * - ``slice_xbar_req_commit``
+     - The oldest issued entry of the queue passed S2, in issue order
+   * - ``slice_xbar_req_rewind``
+     - The oldest issued entry was rejected. Never in the same cycle as a
+       commit of that queue
+   * - ``slice_xbar_rsp_valid``
+     - Only the halves the read asked for, beat 0 first, ``last`` on the final
+       beat, at most one beat per port and cycle, never beyond the credits
+   * - ``slice_xbar_wack_valid``
+     - Exactly one ack per write line request: a hit at S6 after it passed
+       S2, a miss after its MSHR installed the line, a write around the cache
+       once its eviction entry has the data
+   * - ``slverr``
+     - A read beat whose granules could not be corrected or whose fill
+       failed, a write merged into a failed fill, or a partial write over a
+       granule that could not be corrected (written back poisoned)
+
+The first beat of an unloaded read hit is pushed six cycles after its S0 cycle.

@@ -1,0 +1,99 @@
+// Slice checker
+
+module lnd_slice_chk
+  import lnd_pkg::*;
+  import lnd_slice_pkg::*;
+#(
+    parameter int SetsPerSlice = 1024
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    // MSHRs
+    input logic       [       NumMshrs-1:0] mshr_valid,
+    input logic       [       NumMshrs-1:0] mshr_allocating,
+    input line_addr_t [       NumMshrs-1:0] mshr_line_addr,
+    input way_idx_t   [       NumMshrs-1:0] mshr_way,
+    // eviction buffer
+    input logic       [       NumEvict-1:0] evict_live,
+    input logic       [EvictCountWidth-1:0] evict_free_count,
+    // crossbar
+    input logic       [       NumPorts-1:0] req_valid,
+    input logic       [       NumPorts-1:0] req_issue,
+    // AXI4 master
+    input logic                             m_axi_awvalid,
+    input logic                             m_axi_awready,
+    input logic       [     MemIdWidth-1:0] m_axi_awid,
+    input logic       [      AddrWidth-1:0] m_axi_awaddr,
+    input logic                             m_axi_wvalid,
+    input logic                             m_axi_wready,
+    input logic       [      DataWidth-1:0] m_axi_wdata,
+    input logic       [      StrbWidth-1:0] m_axi_wstrb,
+    input logic                             m_axi_wlast,
+    input logic                             m_axi_arvalid,
+    input logic                             m_axi_arready,
+    input logic       [     MemIdWidth-1:0] m_axi_arid,
+    input logic       [      AddrWidth-1:0] m_axi_araddr
+);
+
+  localparam int SetBits = $clog2(SetsPerSlice);
+
+  logic shared_way;
+
+  // Two allocating MSHRs holding one way of one set
+  always_comb begin
+    shared_way = 1'b0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      for (int j = i + 1; j < NumMshrs; j++) begin
+        if (mshr_valid[i] && mshr_valid[j] && mshr_allocating[i] && mshr_allocating[j] &&
+            (mshr_way[i] == mshr_way[j]) &&
+            (set_of(
+                mshr_line_addr[i], SetBits
+            ) == set_of(
+                mshr_line_addr[j], SetBits
+            ))) begin
+          shared_way = 1'b1;
+        end
+      end
+    end
+  end
+
+  // At most one live allocation per way
+  assert property (@(posedge clk) disable iff (!rst_n) !shared_way)
+  else $error("lnd_slice: two MSHRs hold one way");
+
+  // Eviction entries are either free or live
+  assert property (@(posedge clk) disable iff (!rst_n) (32'(evict_free_count) + $countones(
+      evict_live
+  )) == NumEvict)
+  else $error("lnd_slice: eviction free count out of step");
+
+  // Issue only from a queue with an entry
+  assert property (@(posedge clk) disable iff (!rst_n) (req_issue & ~req_valid) == '0)
+  else $error("lnd_slice: issue from an empty queue");
+
+  // AXI4 master channels hold until accepted
+  assert property (@(posedge clk) disable iff (!rst_n) (m_axi_awvalid && !m_axi_awready) |=>
+      (m_axi_awvalid && $stable(
+      m_axi_awid
+  ) && $stable(
+      m_axi_awaddr
+  )))
+  else $error("lnd_slice: AW changed before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n) (m_axi_wvalid && !m_axi_wready) |=>
+      (m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  )))
+  else $error("lnd_slice: W changed before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n) (m_axi_arvalid && !m_axi_arready) |=>
+      (m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  )))
+  else $error("lnd_slice: AR changed before it was accepted");
+
+endmodule

@@ -1,0 +1,121 @@
+// Tag pipeline checker
+
+module lnd_tag_pipe_chk
+  import lnd_pkg::*;
+  import lnd_slice_pkg::*;
+#(
+    parameter int RspQueueDepth = 16,
+    parameter int CreditWidth   = 6
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       clear_done,
+    input logic                                       issue_s0,
+    input logic       [NumPorts-1:0]                  req_valid,
+    input logic       [NumPorts-1:0]                  req_issue,
+    input logic       [NumPorts-1:0]                  req_commit,
+    input logic       [NumPorts-1:0]                  req_rewind,
+    input logic       [NumPorts-1:0][CreditWidth-1:0] credit,
+    input logic                                       valid_s1,
+    input set_idx_t                                   set_s1,
+    input logic                                       kind_install_s1,
+    input way_mask_t                                  hit_s1,
+    input logic                                       valid_s2,
+    input set_idx_t                                   set_s2,
+    input slot_t                                      slot_s2,
+    input set_state_t                                 state_s2,
+    input logic                                       hit_s2,
+    input way_idx_t                                   hit_way_s2,
+    input logic                                       victim_dirty_s2,
+    input way_idx_t                                   victim_way_s2,
+    input logic                                       op_valid_s2,
+    input mshr_op_t                                   op_s2,
+    input logic                                       evict_alloc_valid_s2,
+    input logic                                       da_req_valid_s3,
+    input da_req_t                                    da_req_s3,
+    input logic                                       da_wr_valid_s6,
+    input da_req_t                                    da_wr_s6,
+    input logic       [         2:0]                  rmw_late_valid,
+    input set_idx_t   [         2:0]                  rmw_late_set,
+    input logic                                       rsp_first_valid_s6,
+    input port_idx_t                                  rsp_first_port_s6,
+    input logic                                       rsp_second_valid,
+    input port_idx_t                                  rsp_second_port
+);
+
+  logic alloc_s2;
+  logic replay_served_s2;
+
+  assign alloc_s2 = op_valid_s2 && (op_s2.op == MshrOpAlloc) && op_s2.allocating;
+  assign replay_served_s2 = valid_s2 && (slot_s2.kind == SlotReplay) && hit_s2 &&
+      !slot_s2.buffered && !slot_s2.fill_err && !slot_s2.ack;
+
+  // No slot before the state clear ends
+  assert property (@(posedge clk) disable iff (!rst_n) issue_s0 |-> clear_done)
+  else $error("lnd_tag_pipe: slot issued before the state clear ended");
+
+  // Queue protocol
+  for (genvar port = 0; port < NumPorts; port++) begin : g_queue
+    assert property (@(posedge clk) disable iff (!rst_n) req_issue[port] |-> req_valid[port])
+    else $error("lnd_tag_pipe: issue from an empty queue %0d", port);
+    assert property (@(posedge clk) disable iff (!rst_n) !(req_commit[port] && req_rewind[port]))
+    else $error("lnd_tag_pipe: commit and rewind together on queue %0d", port);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        credit[port] <= CreditWidth'(RspQueueDepth))
+    else $error("lnd_tag_pipe: response credits of port %0d out of range", port);
+  end
+
+  // Same-set slots are two cycles apart
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && valid_s2) |-> (set_s1 != set_s2))
+  else $error("lnd_tag_pipe: same set in S1 and S2");
+
+  // A line hits in one way at most
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && !kind_install_s1) |-> $onehot0(
+      hit_s1
+  ))
+  else $error("lnd_tag_pipe: line hits in two ways");
+
+  // Victim inside the request's mask, never reserved
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_s2 |-> slot_s2.hdr.mask[victim_way_s2])
+  else $error("lnd_tag_pipe: victim outside the request's mask");
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_s2 |-> !state_s2.reserved[victim_way_s2])
+  else $error("lnd_tag_pipe: reserved way chosen as victim");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_s2 && victim_dirty_s2) |-> evict_alloc_valid_s2)
+  else $error("lnd_tag_pipe: dirty victim without an eviction entry");
+
+  // An install fills its own reserved, invalid way
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_s2 && (slot_s2.kind == SlotInstall)) |->
+      (state_s2.reserved[slot_s2.way] && !state_s2.valid[slot_s2.way]))
+  else $error("lnd_tag_pipe: install into a way it does not hold");
+
+  // A replay hits in its MSHR's way, and a re-armed MSHR refills its own empty way
+  assert property (@(posedge clk) disable iff (!rst_n) replay_served_s2 |->
+      (hit_way_s2 == slot_s2.way))
+  else $error("lnd_tag_pipe: replay hit outside its MSHR's way");
+  assert property (@(posedge clk) disable iff (!rst_n) (op_valid_s2 && (op_s2.op == MshrOpRearm)) |->
+      (state_s2.reserved[slot_s2.way] && !state_s2.valid[slot_s2.way]))
+  else $error("lnd_tag_pipe: re-armed MSHR whose way is in use");
+
+  // The S3 access and the S6 write never share a bank
+  assert property (@(posedge clk) disable iff (!rst_n) (da_req_valid_s3 && da_wr_valid_s6) |->
+      (bank_of(
+      da_req_s3.set
+  ) != bank_of(
+      da_wr_s6.set
+  )))
+  else $error("lnd_tag_pipe: S3 access and S6 write in one bank");
+
+  // No access to the set of a partial write before its S6 write
+  for (genvar stage = 1; stage < 3; stage++) begin : g_rmw
+    assert property (@(posedge clk) disable iff (!rst_n) (da_req_valid_s3 && rmw_late_valid[stage])
+        |-> (da_req_s3.set != rmw_late_set[stage]))
+    else $error("lnd_tag_pipe: access to a set with a partial write pending");
+  end
+
+  // One response beat per port and cycle
+  assert property (@(posedge clk) disable iff (!rst_n) (rsp_first_valid_s6 && rsp_second_valid) |->
+      (rsp_first_port_s6 != rsp_second_port))
+  else $error("lnd_tag_pipe: two response beats for one port in a cycle");
+
+endmodule

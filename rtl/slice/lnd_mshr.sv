@@ -1,0 +1,336 @@
+// Miss status holding registers
+
+module lnd_mshr
+  import lnd_pkg::*;
+  import lnd_slice_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // lookup at S1
+    input  line_addr_t                         tag_mshr_lookup_addr_s1,
+    output mshr_match_t                        mshr_tag_match_s1,
+    // free entries
+    output logic          [MshrCountWidth-1:0] mshr_tag_free_count,
+    output mshr_idx_t                          mshr_tag_free_idx,
+    // update at S2
+    input  logic                               tag_mshr_op_valid_s2,
+    input  mshr_op_t                           tag_mshr_op_s2,
+    input  line_data_t                         tag_mshr_wdata_s2,
+    input  line_strb_t                         tag_mshr_wstrb_s2,
+    // line buffer read at S2
+    input  mshr_idx_t                          tag_mshr_read_idx_s2,
+    output line_data_t                         mshr_tag_read_data_s2,
+    output logic                               mshr_tag_read_dirty_s2,
+    // install and replay slots
+    output logic                               mshr_tag_install_valid,
+    output mshr_install_t                      mshr_tag_install,
+    input  logic                               tag_mshr_install_take_s0,
+    output logic                               mshr_tag_replay_valid,
+    output mshr_replay_t                       mshr_tag_replay,
+    input  logic                               tag_mshr_replay_take_s0,
+    input  logic                               tag_mshr_wake,
+    // forwarding copy from the eviction buffer
+    output logic                               mshr_evict_pin_valid,
+    output evict_idx_t                         mshr_evict_pin_idx,
+    output logic                               mshr_evict_copy_valid,
+    output evict_idx_t                         mshr_evict_copy_idx,
+    output mshr_idx_t                          mshr_evict_copy_mshr,
+    input  logic                               evict_mshr_copy_valid,
+    input  mshr_idx_t                          evict_mshr_copy_mshr,
+    input  line_data_t                         evict_mshr_copy_data,
+    // fills
+    output logic                               mshr_evict_ar_valid,
+    input  logic                               evict_mshr_ar_ready,
+    output line_addr_t                         mshr_evict_ar_addr,
+    output mshr_idx_t                          mshr_evict_ar_id,
+    input  logic                               evict_mshr_r_valid,
+    input  mshr_idx_t                          evict_mshr_r_id,
+    input  logic                               evict_mshr_r_beat,
+    input  logic          [     DataWidth-1:0] evict_mshr_r_data,
+    input  logic                               evict_mshr_r_err
+);
+
+  logic          [      NumMshrs-1:0] entry_valid;
+  line_addr_t    [      NumMshrs-1:0] entry_line_addr;
+  way_idx_t      [      NumMshrs-1:0] entry_way;
+  part_id_t      [      NumMshrs-1:0] entry_part;
+  logic          [      NumMshrs-1:0] entry_allocating;
+  logic          [      NumMshrs-1:0] entry_fill_err;
+  logic          [      NumMshrs-1:0] entry_open;
+  logic          [      NumMshrs-1:0] entry_full;
+  logic          [      NumMshrs-1:0] entry_install_req;
+  logic          [      NumMshrs-1:0] entry_replay_req;
+  logic          [      NumMshrs-1:0] entry_ar_req;
+  logic          [      NumMshrs-1:0] entry_copy_req;
+  evict_idx_t    [      NumMshrs-1:0] entry_evict_idx;
+  mshr_target_t  [      NumMshrs-1:0] entry_head;
+  logic          [      NumMshrs-1:0] entry_last;
+  line_data_t    [      NumMshrs-1:0] entry_data;
+  logic          [      NumMshrs-1:0] entry_dirty;
+
+  logic          [      NumMshrs-1:0] op_sel;
+  logic          [      NumMshrs-1:0] install_take_sel;
+  logic          [      NumMshrs-1:0] replay_take_sel;
+  logic          [      NumMshrs-1:0] ar_grant_sel;
+  logic          [      NumMshrs-1:0] copy_grant_sel;
+  logic          [      NumMshrs-1:0] r_sel;
+  logic          [      NumMshrs-1:0] copy_sel;
+  logic          [      NumMshrs-1:0] lookup_hit;
+
+  logic          [MshrCountWidth-1:0] free_count_q;
+  logic                               alloc_s2;
+  logic                               retire_s2;
+
+  logic                               install_valid_q;
+  mshr_install_t                      install_q;
+  logic                               install_load;
+  logic          [      NumMshrs-1:0] install_req;
+  logic          [      NumMshrs-1:0] install_gnt;
+  mshr_idx_t                          install_gnt_idx;
+
+  logic                               replay_valid_q;
+  mshr_replay_t                       replay_q;
+  logic                               replay_load;
+  logic          [      NumMshrs-1:0] replay_req;
+  logic          [      NumMshrs-1:0] replay_gnt;
+  mshr_idx_t                          replay_gnt_idx;
+
+  logic                               ar_valid_q;
+  mshr_idx_t                          ar_idx_q;
+  line_addr_t                         ar_addr_q;
+  logic                               ar_load;
+  logic          [      NumMshrs-1:0] ar_req;
+  logic          [      NumMshrs-1:0] ar_gnt;
+  mshr_idx_t                          ar_gnt_idx;
+
+  logic          [      NumMshrs-1:0] copy_gnt;
+  mshr_idx_t                          copy_gnt_idx;
+
+  // Encode a one-hot vector
+  function automatic mshr_idx_t encode(logic [NumMshrs-1:0] onehot);
+    mshr_idx_t idx;
+    idx = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (onehot[i]) begin
+        idx = idx | mshr_idx_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Steer per-entry events
+  always_comb begin
+    for (int i = 0; i < NumMshrs; i++) begin
+      op_sel[i] = tag_mshr_op_valid_s2 && (tag_mshr_op_s2.idx == mshr_idx_t'(i)) &&
+          (tag_mshr_op_s2.op != MshrOpNone);
+      install_take_sel[i] = tag_mshr_install_take_s0 && (install_q.idx == mshr_idx_t'(i));
+      replay_take_sel[i] = tag_mshr_replay_take_s0 && (replay_q.idx == mshr_idx_t'(i));
+      ar_grant_sel[i] = ar_valid_q && evict_mshr_ar_ready && (ar_idx_q == mshr_idx_t'(i));
+      copy_grant_sel[i] = copy_gnt[i];
+      r_sel[i] = evict_mshr_r_valid && (evict_mshr_r_id == mshr_idx_t'(i));
+      copy_sel[i] = evict_mshr_copy_valid && (evict_mshr_copy_mshr == mshr_idx_t'(i));
+    end
+  end
+
+  // Instantiate the entries
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_entry
+    lnd_mshr_entry u_entry (
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .tag_entry_op_valid_s2    (op_sel[i]),
+        .tag_entry_op_s2          (tag_mshr_op_s2),
+        .tag_entry_wdata_s2       (tag_mshr_wdata_s2),
+        .tag_entry_wstrb_s2       (tag_mshr_wstrb_s2),
+        .tag_entry_install_take_s0(install_take_sel[i]),
+        .tag_entry_replay_take_s0 (replay_take_sel[i]),
+        .tag_entry_wake           (tag_mshr_wake),
+        .mshr_entry_ar_grant      (ar_grant_sel[i]),
+        .mshr_entry_copy_grant    (copy_grant_sel[i]),
+        .evict_entry_r_valid      (r_sel[i]),
+        .evict_entry_r_beat       (evict_mshr_r_beat),
+        .evict_entry_r_data       (evict_mshr_r_data),
+        .evict_entry_r_err        (evict_mshr_r_err),
+        .evict_entry_copy_valid   (copy_sel[i]),
+        .evict_entry_copy_data    (evict_mshr_copy_data),
+        .entry_mshr_valid         (entry_valid[i]),
+        .entry_mshr_line_addr     (entry_line_addr[i]),
+        .entry_mshr_way           (entry_way[i]),
+        .entry_mshr_part          (entry_part[i]),
+        .entry_mshr_allocating    (entry_allocating[i]),
+        .entry_mshr_fill_err      (entry_fill_err[i]),
+        .entry_mshr_open          (entry_open[i]),
+        .entry_mshr_full          (entry_full[i]),
+        .entry_mshr_install_req   (entry_install_req[i]),
+        .entry_mshr_replay_req    (entry_replay_req[i]),
+        .entry_mshr_ar_req        (entry_ar_req[i]),
+        .entry_mshr_copy_req      (entry_copy_req[i]),
+        .entry_mshr_evict_idx     (entry_evict_idx[i]),
+        .entry_mshr_head          (entry_head[i]),
+        .entry_mshr_last          (entry_last[i]),
+        .entry_mshr_data          (entry_data[i]),
+        .entry_mshr_dirty         (entry_dirty[i])
+    );
+  end
+
+  // Look up the line at S1
+  always_comb begin
+    for (int i = 0; i < NumMshrs; i++) begin
+      lookup_hit[i] = entry_valid[i] && (entry_line_addr[i] == tag_mshr_lookup_addr_s1);
+    end
+    mshr_tag_match_s1.hit  = |lookup_hit;
+    mshr_tag_match_s1.idx  = encode(lookup_hit);
+    mshr_tag_match_s1.open = |(lookup_hit & entry_open);
+    mshr_tag_match_s1.full = |(lookup_hit & entry_full);
+  end
+
+  // Find the lowest free entry
+  always_comb begin
+    mshr_tag_free_idx = '0;
+    for (int i = NumMshrs - 1; i >= 0; i--) begin
+      if (!entry_valid[i]) begin
+        mshr_tag_free_idx = mshr_idx_t'(i);
+      end
+    end
+  end
+
+  // Count free entries
+  assign alloc_s2 = tag_mshr_op_valid_s2 && (tag_mshr_op_s2.op == MshrOpAlloc);
+  assign retire_s2 = tag_mshr_op_valid_s2 && (tag_mshr_op_s2.op == MshrOpPop) &&
+      entry_last[tag_mshr_op_s2.idx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q <= MshrCountWidth'(NumMshrs);
+    end else if (alloc_s2 != retire_s2) begin
+      free_count_q <= alloc_s2 ? free_count_q - 1'b1 : free_count_q + 1'b1;
+    end
+  end
+
+  assign mshr_tag_free_count = free_count_q;
+
+  // Read a line buffer at S2
+  assign mshr_tag_read_data_s2 = entry_data[tag_mshr_read_idx_s2];
+  assign mshr_tag_read_dirty_s2 = entry_dirty[tag_mshr_read_idx_s2];
+
+  // Offer one install, held until the pipeline takes it
+  assign install_load = !install_valid_q || tag_mshr_install_take_s0;
+  assign install_req = entry_install_req & ~install_take_sel;
+
+  lnd_arb_rr #(
+      .NumReq(NumMshrs)
+  ) u_install_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (install_req),
+      .advance(install_load),
+      .gnt    (install_gnt)
+  );
+
+  assign install_gnt_idx = encode(install_gnt);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      install_valid_q <= 1'b0;
+      install_q       <= '0;
+    end else if (install_load) begin
+      install_valid_q     <= |install_req;
+      install_q.idx       <= install_gnt_idx;
+      install_q.line_addr <= entry_line_addr[install_gnt_idx];
+      install_q.way       <= entry_way[install_gnt_idx];
+      install_q.part      <= entry_part[install_gnt_idx];
+    end
+  end
+
+  assign mshr_tag_install_valid = install_valid_q;
+  assign mshr_tag_install = install_q;
+
+  // Offer one replay, held until the pipeline takes it
+  assign replay_load = !replay_valid_q || tag_mshr_replay_take_s0;
+  assign replay_req = entry_replay_req & ~replay_take_sel;
+
+  lnd_arb_rr #(
+      .NumReq(NumMshrs)
+  ) u_replay_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (replay_req),
+      .advance(replay_load),
+      .gnt    (replay_gnt)
+  );
+
+  assign replay_gnt_idx = encode(replay_gnt);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_valid_q <= 1'b0;
+      replay_q       <= '0;
+    end else if (replay_load) begin
+      replay_valid_q      <= |replay_req;
+      replay_q.idx        <= replay_gnt_idx;
+      replay_q.line_addr  <= entry_line_addr[replay_gnt_idx];
+      replay_q.way        <= entry_way[replay_gnt_idx];
+      replay_q.allocating <= entry_allocating[replay_gnt_idx];
+      replay_q.fill_err   <= entry_fill_err[replay_gnt_idx];
+      replay_q.last       <= entry_last[replay_gnt_idx];
+      replay_q.target     <= entry_head[replay_gnt_idx];
+    end
+  end
+
+  assign mshr_tag_replay_valid = replay_valid_q;
+  assign mshr_tag_replay = replay_q;
+
+  // Send fill reads, each held until accepted
+  assign ar_load = !ar_valid_q || evict_mshr_ar_ready;
+  assign ar_req = entry_ar_req & ~ar_grant_sel;
+
+  lnd_arb_rr #(
+      .NumReq(NumMshrs)
+  ) u_ar_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ar_req),
+      .advance(ar_load),
+      .gnt    (ar_gnt)
+  );
+
+  assign ar_gnt_idx = encode(ar_gnt);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+      ar_idx_q   <= '0;
+      ar_addr_q  <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= |ar_req;
+      ar_idx_q   <= ar_gnt_idx;
+      ar_addr_q  <= entry_line_addr[ar_gnt_idx];
+    end
+  end
+
+  assign mshr_evict_ar_valid = ar_valid_q;
+  assign mshr_evict_ar_addr  = ar_addr_q;
+  assign mshr_evict_ar_id    = ar_idx_q;
+
+  // Send copy requests, one per cycle
+  lnd_arb_rr #(
+      .NumReq(NumMshrs)
+  ) u_copy_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (entry_copy_req),
+      .advance(1'b1),
+      .gnt    (copy_gnt)
+  );
+
+  assign copy_gnt_idx = encode(copy_gnt);
+  assign mshr_evict_copy_valid = |entry_copy_req;
+  assign mshr_evict_copy_idx = entry_evict_idx[copy_gnt_idx];
+  assign mshr_evict_copy_mshr = copy_gnt_idx;
+
+  // Pin the eviction entry a miss copies from
+  assign mshr_evict_pin_valid = tag_mshr_op_valid_s2 &&
+      ((tag_mshr_op_s2.op == MshrOpAlloc) || (tag_mshr_op_s2.op == MshrOpRearm)) &&
+      (tag_mshr_op_s2.fill == FillCopy);
+  assign mshr_evict_pin_idx = tag_mshr_op_s2.evict_idx;
+
+endmodule

@@ -1,0 +1,201 @@
+// Slice internal types
+
+package lnd_slice_pkg;
+
+  import lnd_pkg::*;
+
+  // Sizes
+  localparam int TargetIdxWidth = $clog2(MaxTargets);
+  localparam int TargetCountWidth = $clog2(MaxTargets + 1);
+  localparam int MshrCountWidth = $clog2(NumMshrs + 1);
+  localparam int EvictCountWidth = EvictIdxWidth + 1;
+  localparam int NumBanks = 4;
+  localparam int BankBits = $clog2(NumBanks);
+  localparam int GranuleBytes = 8;
+  localparam int HalfBytes = LineBytes / BeatsPerLine;
+  localparam int GranulesPerHalf = GranulesPerLine / BeatsPerLine;
+
+  // Slot sources in priority order, the port queues last
+  localparam int SrcInstall = 0;
+  localparam int SrcReplay = 1;
+  localparam int SrcPort = 2;
+  localparam int NumSources = SrcPort + NumPorts;
+
+  typedef logic [PortIdxWidth-1:0] port_idx_t;
+  typedef logic [MshrIdxWidth-1:0] mshr_idx_t;
+  typedef logic [EvictIdxWidth-1:0] evict_idx_t;
+  typedef logic [BeatsPerLine-1:0] halves_t;
+  typedef logic [GranulesPerLine-1:0] gran_mask_t;
+  typedef logic [BankBits-1:0] bank_idx_t;
+  typedef logic [NumWays-1:0][RrpvWidth-1:0] rrpv_vec_t;
+
+  // Per-set state entry, read at S0 and written whole at S2
+  typedef struct packed {
+    way_mask_t valid;
+    way_mask_t dirty;
+    way_mask_t reserved;
+    rrpv_vec_t rrpv;
+  } set_state_t;
+
+  typedef enum logic [1:0] {
+    SlotPort    = 2'd0,
+    SlotReplay  = 2'd1,
+    SlotInstall = 2'd2
+  } slot_kind_e;
+
+  // MSHR target: a read to replay or a write to acknowledge
+  typedef struct packed {
+    logic      write;
+    port_idx_t port;
+    req_tag_t  tag;
+    halves_t   halves;
+    logic      consume_once;
+  } mshr_target_t;
+
+  // Pipeline slot, S0 to S2
+  //   hdr: the port request, or for a replay the MSHR line and its target
+  //   mshr, way: the MSHR of a replay or install and the way it holds
+  //   ack: replay of a write target
+  //   last: the MSHR's last target
+  //   fill_err: the MSHR's fill failed
+  //   buffered: the data come from the MSHR's line buffer
+  typedef struct packed {
+    slot_kind_e kind;
+    port_idx_t  port;
+    req_hdr_t   hdr;
+    mshr_idx_t  mshr;
+    way_idx_t   way;
+    logic       ack;
+    logic       last;
+    logic       fill_err;
+    logic       buffered;
+  } slot_t;
+
+  // Line data carried with a slot
+  typedef struct packed {
+    line_data_t data;
+    line_strb_t strb;
+  } slot_data_t;
+
+  // MSHR lookup at S1
+  typedef struct packed {
+    logic      hit;
+    mshr_idx_t idx;
+    logic      open;
+    logic      full;
+  } mshr_match_t;
+
+  // Install request of an MSHR whose line is complete
+  typedef struct packed {
+    mshr_idx_t  idx;
+    line_addr_t line_addr;
+    way_idx_t   way;
+    part_id_t   part;
+  } mshr_install_t;
+
+  // Replay request of an MSHR's oldest target
+  typedef struct packed {
+    mshr_idx_t    idx;
+    line_addr_t   line_addr;
+    way_idx_t     way;
+    logic         allocating;
+    logic         fill_err;
+    logic         last;
+    mshr_target_t target;
+  } mshr_replay_t;
+
+  // MSHR update decided at S2
+  typedef enum logic [2:0] {
+    MshrOpNone      = 3'd0,
+    MshrOpAlloc     = 3'd1,
+    MshrOpMerge     = 3'd2,
+    MshrOpInstalled = 3'd3,
+    MshrOpPop       = 3'd4,
+    MshrOpRearm     = 3'd5,
+    MshrOpRetry     = 3'd6
+  } mshr_op_e;
+
+  typedef enum logic [1:0] {
+    FillDram = 2'd0,
+    FillCopy = 2'd1,
+    FillNone = 2'd2
+  } fill_src_e;
+
+  typedef struct packed {
+    mshr_op_e     op;
+    mshr_idx_t    idx;
+    line_addr_t   line_addr;
+    way_idx_t     way;
+    part_id_t     part;
+    logic         allocating;
+    fill_src_e    fill;
+    evict_idx_t   evict_idx;
+    mshr_target_t target;
+  } mshr_op_t;
+
+  // Data array work of a slot that passed S2, done at S3 to S6
+  //   rmw: partial write hit, read at S3, merged at S5, written at S6
+  //   rsp_buffered: response data come with the slot
+  //   rsp_err: the fill failed
+  //   evict: line into the eviction buffer at S6, victim data from the array
+  //   when evict_victim is set, else the slot's data and strobes
+  typedef struct packed {
+    logic       da_valid;
+    logic       da_write;
+    set_idx_t   set;
+    way_idx_t   way;
+    gran_mask_t gran;
+    logic       rmw;
+    logic       rsp;
+    logic       rsp_buffered;
+    logic       rsp_err;
+    port_idx_t  port;
+    req_tag_t   tag;
+    halves_t    halves;
+    logic       wack;
+    logic       wack_err;
+    logic       evict;
+    logic       evict_victim;
+    evict_idx_t evict_idx;
+  } data_op_t;
+
+  typedef enum logic [2:0] {
+    MshrFree     = 3'd0,
+    MshrFetchAr  = 3'd1,
+    MshrFetchR   = 3'd2,
+    MshrCopyReq  = 3'd3,
+    MshrCopyWait = 3'd4,
+    MshrReady    = 3'd5,
+    MshrInstall  = 3'd6,
+    MshrReplay   = 3'd7
+  } mshr_phase_e;
+
+  // Bank of a set
+  function automatic bank_idx_t bank_of(set_idx_t set);
+    return bank_idx_t'(set & set_idx_t'(NumBanks - 1));
+  endfunction
+
+  // Granules touched by byte strobes
+  function automatic gran_mask_t gran_of(line_strb_t strb);
+    gran_mask_t gran;
+    for (int g = 0; g < GranulesPerLine; g++) begin
+      gran[g] = |strb[g*GranuleBytes+:GranuleBytes];
+    end
+    return gran;
+  endfunction
+
+  // Granules of the requested halves
+  function automatic gran_mask_t gran_of_halves(halves_t halves);
+    gran_mask_t gran;
+    for (int g = 0; g < GranulesPerLine; g++) begin
+      gran[g] = halves[g/GranulesPerHalf];
+    end
+    return gran;
+  endfunction
+
+  // Response beats of a read
+  function automatic logic [1:0] beats_of(halves_t halves);
+    return {1'b0, halves[0]} + {1'b0, halves[1]};
+  endfunction
+
+endpackage
