@@ -199,8 +199,10 @@ Bursts
 
 The slave ports take INCR, WRAP and FIXED bursts of every size from 1 to 32
 bytes and every legal length, narrow and unaligned ones included. The port
-splits a burst into line requests, one for each 64-byte line it touches (a
-FIXED burst makes one line request for each beat). Masters must keep bursts
+splits a burst into line requests, one for each 64-byte line it touches. A
+FIXED burst makes one line request for each beat, and a WRAP burst that
+wraps back into the line it started in makes a second line request for the
+part of that line reached after the wrap. Masters must keep bursts
 inside 4 KiB as AXI4 requires.
 
 Exclusive accesses (``AxLOCK`` = 1) are treated as normal accesses and

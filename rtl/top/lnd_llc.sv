@@ -139,9 +139,7 @@ module lnd_llc
 
   // Port front ends
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
-    lnd_port #(
-        .PortIndex(port)
-    ) u_port (
+    lnd_port u_port (
         .clk                 (clk),
         .rst_n               (sync_rst_n),
         .ctrl_port_enable    (ctrl_port_enable),

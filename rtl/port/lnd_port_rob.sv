@@ -1,0 +1,315 @@
+// Port read reorder buffer
+
+module lnd_port_rob (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    // allocation by the request link
+    input  logic                                             port_rob_alloc_valid,
+    input  logic                   [   lnd_pkg::IdWidth-1:0] port_rob_alloc_id,
+    input  lnd_port_pkg::rob_seg_t                           port_rob_alloc_seg,
+    output logic                                             rob_port_alloc_ready,
+    output lnd_port_pkg::rob_idx_t                           rob_port_alloc_idx,
+    // response link
+    input  logic                                             xbar_port_rsp_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The ROB knows which halves it waits for and needs no last flag.
+    input  lnd_pkg::rsp_beat_t                               xbar_port_rsp_beat,
+    // verilator lint_on UNUSEDSIGNAL
+    // AXI4 read data
+    output logic                                             s_axi_rvalid,
+    input  logic                                             s_axi_rready,
+    output logic                   [                    7:0] s_axi_rid,
+    output logic                   [                  255:0] s_axi_rdata,
+    output logic                   [                    1:0] s_axi_rresp,
+    output logic                                             s_axi_rlast,
+    // entry state for the checker
+    output logic                   [lnd_pkg::RobEntries-1:0] rob_valid,
+    output logic                                             rob_release_valid,
+    output lnd_port_pkg::rob_idx_t                           rob_release_idx,
+    output logic                   [                    1:0] rob_out_count
+);
+
+  import lnd_pkg::*;
+  import lnd_port_pkg::*;
+
+  localparam int OutDepth = 3;
+  localparam logic [2:0] OutDepthCount = 3'(unsigned'(OutDepth));
+  localparam int RamDepth = RobEntries * BeatsPerLine;
+
+  // Beat as it leaves on R
+  typedef struct packed {
+    logic [IdWidth-1:0] id;
+    logic [DataWidth-1:0] data;
+    logic error;
+    logic last;
+  } out_beat_t;
+
+  logic [RobEntries-1:0] entry_head;
+  logic [RobEntries-1:0][IdWidth-1:0] entry_id;
+  rob_seg_t [RobEntries-1:0] seg_q;
+  logic [RobEntries-1:0][BeatsPerLine-1:0] present_q;
+  logic [RobEntries-1:0][BeatsPerLine-1:0] error_q;
+
+  logic arrive_valid;
+  rob_idx_t arrive_idx;
+  logic arrive_half;
+
+  logic [RobEntries-1:0] start_ready;
+  logic [RobEntries-1:0] start_grant;
+  logic start_now;
+  logic pick_valid_q;
+  rob_idx_t pick_idx_q;
+  logic pick_used;
+  logic pick_load;
+  rob_idx_t start_idx;
+  logic start_bypass;
+
+  logic seq_active_q;
+  rob_idx_t seq_idx_q;
+  rob_seg_t seq_seg_q;
+
+  logic cur_valid;
+  rob_idx_t cur_idx;
+  rob_seg_t cur_seg;
+  logic cur_half;
+  logic active_half;
+  logic cur_last_beat;
+  logic have_ram;
+  logic have_arrive;
+  logic out_space;
+  logic issue;
+  logic issue_ram;
+  logic issue_bypass;
+
+  logic ram_pending_q;
+  logic [IdWidth-1:0] ram_pending_id_q;
+  logic ram_pending_error_q;
+  logic ram_pending_last_q;
+  logic [DataWidth-1:0] ram_rd_data;
+
+  out_beat_t [OutDepth-1:0] out_q;
+  logic [1:0] out_count_q;
+  logic out_pop;
+  logic [1:0] out_base;
+  out_beat_t push_first;
+  out_beat_t push_second;
+  logic push_first_valid;
+  logic push_second_valid;
+
+  lnd_port_order #(
+      .Entries(RobEntries)
+  ) u_order (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (port_rob_alloc_valid),
+      .alloc_id     (port_rob_alloc_id),
+      .alloc_ready  (rob_port_alloc_ready),
+      .alloc_idx    (rob_port_alloc_idx),
+      .release_valid(rob_release_valid),
+      .release_idx  (rob_release_idx),
+      .entry_valid  (rob_valid),
+      .entry_head   (entry_head),
+      .entry_id     (entry_id)
+  );
+
+  // Take the response beat
+  assign arrive_valid = xbar_port_rsp_valid;
+  assign arrive_idx   = xbar_port_rsp_beat.rob_idx;
+  assign arrive_half  = xbar_port_rsp_beat.beat;
+
+  // Record entry fields, halves present and errors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_q <= '0;
+      present_q <= '0;
+      error_q <= '0;
+    end else begin
+      if (port_rob_alloc_valid) begin
+        seg_q[rob_port_alloc_idx] <= port_rob_alloc_seg;
+        present_q[rob_port_alloc_idx] <= '0;
+      end
+      if (arrive_valid) begin
+        present_q[arrive_idx][arrive_half] <= 1'b1;
+        error_q[arrive_idx][arrive_half]   <= xbar_port_rsp_beat.slverr;
+      end
+    end
+  end
+
+  // Store line data
+  lnd_ram_1r1w #(
+      .Depth(RamDepth),
+      .Width(DataWidth)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (arrive_valid),
+      .wr_addr({arrive_idx, arrive_half}),
+      .wr_data(xbar_port_rsp_beat.data),
+      .rd_en  (issue_ram),
+      .rd_addr({cur_idx, cur_half}),
+      .rd_data(ram_rd_data)
+  );
+
+  // Lines that may start: oldest of their ID with the first beat's half in, and neither the
+  // line being sent nor the one already picked
+  always_comb begin
+    for (int i = 0; i < RobEntries; i++) begin
+      start_ready[i] = rob_valid[i] && entry_head[i] &&
+          present_q[i][seg_q[i].offset[LineOffsetBits-1]] &&
+          !(seq_active_q && (seq_idx_q == rob_idx_t'(unsigned'(i)))) &&
+          !(pick_valid_q && (pick_idx_q == rob_idx_t'(unsigned'(i))));
+    end
+  end
+
+  lnd_arb_rr #(
+      .NumReq(RobEntries)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (start_ready),
+      .advance(pick_load),
+      .gnt    (start_grant)
+  );
+
+  always_comb begin
+    start_idx = '0;
+    for (int i = 0; i < RobEntries; i++) begin
+      if (start_grant[i]) begin
+        start_idx = rob_idx_t'(unsigned'(i));
+      end
+    end
+  end
+
+  // Pick the next line to start from the RAM a cycle ahead and hold it until it starts.
+  // Nothing else starts a picked line, so it stays ready. A line starting from the link is
+  // never picked in the same cycle, because its first half is not in the RAM yet.
+  assign pick_used = start_now && pick_valid_q;
+  assign pick_load = !pick_valid_q || pick_used;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_idx_q   <= '0;
+    end else if (pick_load) begin
+      pick_valid_q <= |start_ready;
+      pick_idx_q   <= start_idx;
+    end
+  end
+
+  // An oldest line whose first half arrives now starts from the link
+  assign start_bypass = arrive_valid && rob_valid[arrive_idx] && entry_head[arrive_idx] &&
+      (seg_q[arrive_idx].offset[LineOffsetBits-1] == arrive_half);
+
+  // Select the beat to send
+  always_comb begin
+    if (seq_active_q) begin
+      cur_valid = 1'b1;
+      cur_idx   = seq_idx_q;
+      cur_seg   = seq_seg_q;
+    end else begin
+      cur_valid = pick_valid_q || start_bypass;
+      cur_idx   = pick_valid_q ? pick_idx_q : arrive_idx;
+      cur_seg   = seg_q[cur_idx];
+    end
+  end
+  assign cur_half = cur_seg.offset[LineOffsetBits-1];
+  assign cur_last_beat = (cur_seg.beats == SegOneBeat);
+
+  // A picked line has its first half in the RAM; otherwise the line starts from the link
+  assign active_half = seq_seg_q.offset[LineOffsetBits-1];
+  assign have_ram = seq_active_q ? present_q[seq_idx_q][active_half] : pick_valid_q;
+  assign have_arrive = seq_active_q ?
+      (arrive_valid && (arrive_idx == seq_idx_q) && (arrive_half == active_half)) : start_bypass;
+  assign start_now = issue && !seq_active_q;
+
+  // Keep room for every beat already issued
+  assign out_space = (3'(out_count_q) + 3'(ram_pending_q)) < OutDepthCount;
+  assign issue = cur_valid && (have_ram || have_arrive) && out_space;
+  assign issue_ram = issue && have_ram;
+  assign issue_bypass = issue && !have_ram;
+
+  // Release an entry with its last beat
+  assign rob_release_valid = issue && cur_last_beat;
+  assign rob_release_idx = cur_idx;
+
+  // Step the sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_active_q <= 1'b0;
+      seq_idx_q <= '0;
+      seq_seg_q <= '0;
+    end else if (issue) begin
+      seq_active_q <= !cur_last_beat;
+      seq_idx_q <= cur_idx;
+      seq_seg_q <= cur_seg;
+      seq_seg_q.offset <= offset_step(cur_seg.offset, cur_seg.size, cur_seg.offset_wrap);
+      seq_seg_q.beats <= cur_seg.beats - 1'b1;
+    end
+  end
+
+  // Beat read from the RAM lands one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_pending_q <= 1'b0;
+      ram_pending_id_q <= '0;
+      ram_pending_error_q <= 1'b0;
+      ram_pending_last_q <= 1'b0;
+    end else begin
+      ram_pending_q <= issue_ram;
+      if (issue_ram) begin
+        ram_pending_id_q <= entry_id[cur_idx];
+        ram_pending_error_q <= error_q[cur_idx][cur_half];
+        ram_pending_last_q <= cur_last_beat && cur_seg.burst_last;
+      end
+    end
+  end
+
+  // Up to two beats enter the output buffer, the RAM beat ahead of the bypass beat
+  assign push_first_valid  = ram_pending_q || issue_bypass;
+  assign push_second_valid = ram_pending_q && issue_bypass;
+  always_comb begin
+    push_second.id = entry_id[cur_idx];
+    push_second.data = xbar_port_rsp_beat.data;
+    push_second.error = xbar_port_rsp_beat.slverr;
+    push_second.last = cur_last_beat && cur_seg.burst_last;
+    if (ram_pending_q) begin
+      push_first.id = ram_pending_id_q;
+      push_first.data = ram_rd_data;
+      push_first.error = ram_pending_error_q;
+      push_first.last = ram_pending_last_q;
+    end else begin
+      push_first = push_second;
+    end
+  end
+
+  // Drive R from the buffer head
+  assign out_pop  = s_axi_rvalid && s_axi_rready;
+  assign out_base = out_count_q - 2'(out_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_count_q <= '0;
+    end else begin
+      out_count_q <= out_base + 2'(push_first_valid) + 2'(push_second_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < OutDepth; i++) begin
+      if (push_first_valid && (out_base == 2'(unsigned'(i)))) begin
+        out_q[i] <= push_first;
+      end else if (push_second_valid && (out_base + 2'd1 == 2'(unsigned'(i)))) begin
+        out_q[i] <= push_second;
+      end else if (out_pop && (i < OutDepth - 1)) begin
+        out_q[i] <= out_q[(i+1)%OutDepth];
+      end
+    end
+  end
+
+  assign s_axi_rvalid = (out_count_q != '0);
+  assign s_axi_rid = out_q[0].id;
+  assign s_axi_rdata = out_q[0].data;
+  assign s_axi_rresp = out_q[0].error ? RespSlvErr : RespOkay;
+  assign s_axi_rlast = out_q[0].last;
+  assign rob_out_count = out_count_q;
+
+endmodule
