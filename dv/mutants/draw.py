@@ -49,18 +49,13 @@ def candidates(path):
     """Lines of a file that one operator of the list can change."""
     out = []
     for number, text in enumerate(path.read_text().splitlines(), 1):
-        if SKIP.match(text) or "rst_n" in text or "<=" not in text and "=" not in text and "if" not in text:
+        if SKIP.match(text) or "rst_n" in text:
+            continue
+        if mutate(text) is None:
             continue
         code = text.split("//", 1)[0]
-        for old, new in OPERATORS:
-            if old in code:
-                # Avoid the non-blocking assignment arrow itself
-                if old == "<=" and code.count("<=") == 1 and re.search(r"\w\s*<=", code) \
-                        and not re.search(r"\(.*<=.*\)", code):
-                    continue
-                kind = "control" if CONTROL_WORDS.search(code) else "data"
-                out.append((number, kind, text))
-                break
+        kind = "control" if CONTROL_WORDS.search(code) else "data"
+        out.append((number, kind, text))
     return out
 
 
