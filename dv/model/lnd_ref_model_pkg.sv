@@ -1,0 +1,929 @@
+// Lindy-LLC reference model
+
+// The package holds several classes, which Verilator expects in files of their own.
+/* verilator lint_off DECLFILENAME */
+package lnd_ref_model_pkg;
+
+  import lnd_pkg::*;
+
+  typedef longint unsigned cycle_t;
+
+  // Kinds of value-producing records in a line's history
+  typedef enum int {
+    RecWrite,
+    RecDrop,
+    RecLost
+  } rec_kind_e;
+
+  typedef class lnd_ref_model;
+
+  // Fill pattern of DRAM bytes that nobody wrote
+  function automatic logic [7:0] dram_pattern_byte(line_addr_t line, int index);
+    logic [63:0] hash;
+    hash = {30'd0, line} * 64'h9E37_79B9_7F4A_7C15 + 64'(index) * 64'hC2B2_AE3D_27D4_EB4F;
+    hash = hash ^ (hash >> 29);
+    hash = hash * 64'hBF58_476D_1CE4_E5B9;
+    return hash[39:32];
+  endfunction
+
+  function automatic line_data_t dram_pattern_line(line_addr_t line);
+    line_data_t data;
+    for (int index = 0; index < LineBytes; index++) begin
+      data[index*8+:8] = dram_pattern_byte(line, index);
+    end
+    return data;
+  endfunction
+
+  // Settings of one memory model instance, changeable while it runs
+  class lnd_mem_cfg;
+    int unsigned latency_min = 60;
+    int unsigned latency_max = 200;
+    int unsigned ar_stall_permille = 0;
+    int unsigned aw_stall_permille = 0;
+    int unsigned w_stall_permille = 0;
+    int unsigned read_error_permille = 0;
+    int unsigned write_error_permille = 0;
+    bit interleave_r = 1'b0;
+  endclass
+
+  // Byte image of DRAM, shared by every memory model instance
+  class lnd_dram_image;
+    line_data_t lines[line_addr_t];
+    lnd_ref_model listeners[$];
+
+    // Traffic counts per line
+    int unsigned line_reads[line_addr_t];
+    int unsigned line_writes[line_addr_t];
+
+    // Errors injected by line address: number of bursts left to fail, negative for always
+    int read_error_lines[line_addr_t];
+    int write_error_lines[line_addr_t];
+
+    // Write bursts answered with SLVERR, oldest first
+    line_addr_t failed_write_log[$];
+    int failed_write_inst[$];
+
+    // Protocol violations the memory models saw
+    int unsigned protocol_errors;
+
+    lnd_mem_cfg cfgs[int];
+
+    function lnd_mem_cfg cfg(int inst);
+      if (!cfgs.exists(inst)) cfgs[inst] = new();
+      return cfgs[inst];
+    endfunction
+
+    function line_data_t read_line(line_addr_t line);
+      if (lines.exists(line)) return lines[line];
+      return dram_pattern_line(line);
+    endfunction
+
+    // Fill a line before traffic starts
+    function void preload(line_addr_t line, line_data_t data);
+      lines[line] = data;
+      foreach (listeners[index]) listeners[index].note_preload(line, data);
+    endfunction
+
+    // Completed write from a memory model, reported to the reference model
+    function void write_line(line_addr_t line, line_data_t data, line_strb_t strb);
+      line_data_t merged;
+      merged = read_line(line);
+      for (int index = 0; index < LineBytes; index++) begin
+        if (strb[index]) merged[index*8+:8] = data[index*8+:8];
+      end
+      lines[line] = merged;
+      if (line_writes.exists(line)) line_writes[line]++;
+      else line_writes[line] = 1;
+      foreach (listeners[index]) listeners[index].dram_written(line, data, strb);
+    endfunction
+
+    // Write answered with SLVERR: DRAM keeps its old bytes
+    function void write_failed(int inst, line_addr_t line, line_strb_t strb);
+      failed_write_log.push_back(line);
+      failed_write_inst.push_back(inst);
+      foreach (listeners[index]) listeners[index].dram_write_lost(line, strb);
+    endfunction
+
+    function void note_read(line_addr_t line);
+      if (line_reads.exists(line)) line_reads[line]++;
+      else line_reads[line] = 1;
+    endfunction
+
+    function int unsigned reads_of(line_addr_t line);
+      return line_reads.exists(line) ? line_reads[line] : 0;
+    endfunction
+
+    function int unsigned writes_of(line_addr_t line);
+      return line_writes.exists(line) ? line_writes[line] : 0;
+    endfunction
+
+    // Decide whether a burst to this line fails
+    function bit take_read_error(line_addr_t line);
+      if (!read_error_lines.exists(line)) return 1'b0;
+      if (read_error_lines[line] == 0) return 1'b0;
+      if (read_error_lines[line] > 0) read_error_lines[line]--;
+      return 1'b1;
+    endfunction
+
+    function bit take_write_error(line_addr_t line);
+      if (!write_error_lines.exists(line)) return 1'b0;
+      if (write_error_lines[line] == 0) return 1'b0;
+      if (write_error_lines[line] > 0) write_error_lines[line]--;
+      return 1'b1;
+    endfunction
+  endclass
+
+  lnd_dram_image dram_image_handle;
+
+  function automatic lnd_dram_image dram_image();
+    if (dram_image_handle == null) dram_image_handle = new();
+    return dram_image_handle;
+  endfunction
+
+  function automatic lnd_mem_cfg mem_cfg(int inst);
+    return dram_image().cfg(inst);
+  endfunction
+
+  // A write, a drop or a lost write-back in a line's history
+  class lnd_wr_rec;
+    int unsigned id;
+    rec_kind_e kind;
+    line_addr_t line;
+    cycle_t issue;
+    cycle_t complete;
+    bit done;
+    bit error;
+    int stream;
+    longint seq;
+    line_data_t data;
+    line_strb_t strb;
+    line_strb_t alive;
+    int unsigned owner_read;
+
+    // Later DRAM contents that a dropped line may also read back as
+    line_data_t alt_data[$];
+    line_strb_t alt_strb[$];
+
+    function bit covers(int index);
+      return strb[index];
+    endfunction
+
+    function bit has_value(int index, logic [7:0] value);
+      if (kind == RecLost) return 1'b1;
+      if (data[index*8+:8] === value) return 1'b1;
+      if (kind == RecDrop) begin
+        foreach (alt_data[alt]) begin
+          if (alt_strb[alt][index] && alt_data[alt][index*8+:8] === value) return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+  // An open read
+  class lnd_rd_rec;
+    int unsigned id;
+    line_addr_t line;
+    cycle_t issue;
+    int stream;
+    longint seq;
+    bit consume;
+    lnd_wr_rec drop;
+    line_strb_t checked;
+  endclass
+
+  // Values a completed read returned, which later ordered reads must not go behind
+  class lnd_floor;
+    int unsigned read_id;
+    cycle_t complete;
+    int stream;
+    longint seq;
+    line_strb_t strb;
+    line_data_t data;
+    int unsigned src_first[LineBytes];
+    int unsigned src_count[LineBytes];
+    int unsigned src_ids[$];
+  endclass
+
+  // Bytes a read returned after a drop that only a write-back still in flight can explain
+  class lnd_obligation;
+    int unsigned read_id;
+    line_addr_t line;
+    cycle_t created;
+    line_strb_t strb;
+    line_data_t data;
+  endclass
+
+  class lnd_line_hist;
+    lnd_wr_rec recs  [$];
+    lnd_floor  floors[$];
+  endclass
+
+  // Transaction epoch record
+  class lnd_txn_epoch;
+    part_id_t part;
+    int unsigned epoch;
+    way_mask_t mask;
+    bit seen_mask;
+    way_mask_t first_mask;
+  endclass
+
+  class lnd_ref_model;
+    string name;
+    lnd_dram_image image;
+
+    // Counts
+    int unsigned errors;
+    int unsigned checks;
+    int unsigned bytes_checked;
+    int unsigned bytes_skipped;
+    int unsigned max_messages = 20;
+    int unsigned history_limit = 24;
+    int unsigned floor_limit = 4;
+    cycle_t prune_slack = 64;
+
+    // A write answered with an error is not applied; set this where it may land in part
+    bit error_writes_may_land = 1'b0;
+
+    // Data state
+    lnd_line_hist hist[line_addr_t];
+    line_data_t init_lines[line_addr_t];
+    lnd_rd_rec reads[int unsigned];
+    lnd_wr_rec writes[int unsigned];
+    longint stream_seq[int];
+    int unsigned next_id = 1;
+    cycle_t latest;
+
+    lnd_obligation obligations[$];
+
+    // Configuration state
+    part_masks_t epoch_masks[$];
+    cycle_t epoch_start[$];
+    lnd_txn_epoch txns[longint];
+
+    function new(string model_name = "model");
+      part_masks_t all_ways;
+      name  = model_name;
+      image = dram_image();
+      image.listeners.push_back(this);
+      all_ways = '1;
+      epoch_masks.push_back(all_ways);
+      epoch_start.push_back(0);
+    endfunction
+
+    // Report one failure
+    function void fail(string message);
+      errors++;
+      if (errors <= max_messages) $display("ERROR %s: %s", name, message);
+      if (errors == max_messages) $display("ERROR %s: further messages suppressed", name);
+    endfunction
+
+    function void note_time(cycle_t now);
+      if (now > latest) latest = now;
+    endfunction
+
+    function lnd_line_hist line_hist(line_addr_t line);
+      if (!hist.exists(line)) hist[line] = new();
+      return hist[line];
+    endfunction
+
+    function logic [7:0] init_byte(line_addr_t line, int index);
+      if (init_lines.exists(line)) return init_lines[line][index*8+:8];
+      return dram_pattern_byte(line, index);
+    endfunction
+
+    function longint next_seq(int stream);
+      if (stream < 0) return 0;
+      if (!stream_seq.exists(stream)) stream_seq[stream] = 0;
+      stream_seq[stream]++;
+      return stream_seq[stream];
+    endfunction
+
+    // Order relations
+
+    function bit rec_before_rec(lnd_wr_rec first, lnd_wr_rec second);
+      if (first.done && first.complete < second.issue) return 1'b1;
+      return first.stream >= 0 && first.stream == second.stream && first.seq < second.seq;
+    endfunction
+
+    function bit rec_before_read(lnd_wr_rec first, lnd_rd_rec read);
+      if (first.done && first.complete < read.issue) return 1'b1;
+      return first.stream >= 0 && first.stream == read.stream && first.seq < read.seq;
+    endfunction
+
+    function bit read_before_rec(lnd_rd_rec read, cycle_t now, lnd_wr_rec second);
+      if (now < second.issue) return 1'b1;
+      return read.stream >= 0 && read.stream == second.stream && read.seq < second.seq;
+    endfunction
+
+    function bit floor_before_read(lnd_floor floor, lnd_rd_rec read);
+      if (floor.complete < read.issue) return 1'b1;
+      return floor.stream >= 0 && floor.stream == read.stream && floor.seq < read.seq;
+    endfunction
+
+    function bit floor_before_rec(lnd_floor floor, lnd_wr_rec second);
+      if (floor.complete < second.issue) return 1'b1;
+      return floor.stream >= 0 && floor.stream == second.stream && floor.seq < second.seq;
+    endfunction
+
+    // DRAM side
+
+    function void note_preload(line_addr_t line, line_data_t data);
+      init_lines[line] = data;
+    endfunction
+
+    // A memory model completed a write: open drops of the line may read it back
+    function void dram_written(line_addr_t line, line_data_t data, line_strb_t strb);
+      lnd_line_hist lh;
+      resolve_obligations(line, data, strb);
+      if (!hist.exists(line)) return;
+      lh = hist[line];
+      foreach (lh.recs[index]) begin
+        if (lh.recs[index].kind == RecDrop && lh.recs[index].alt_data.size() < 64) begin
+          lh.recs[index].alt_data.push_back(data);
+          lh.recs[index].alt_strb.push_back(strb);
+        end
+      end
+    endfunction
+
+    function void resolve_obligations(line_addr_t line, line_data_t data, line_strb_t strb);
+      lnd_obligation kept[$];
+      foreach (obligations[index]) begin
+        lnd_obligation item;
+        item = obligations[index];
+        if (item.line == line) begin
+          for (int byte_index = 0; byte_index < LineBytes; byte_index++) begin
+            if (item.strb[byte_index] && strb[byte_index]
+                && item.data[byte_index*8+:8] === data[byte_index*8+:8]) begin
+              item.strb[byte_index] = 1'b0;
+            end
+          end
+        end
+        if (item.strb != '0) kept.push_back(item);
+      end
+      obligations = kept;
+    endfunction
+
+    // Fail the deferred bytes that no write-back explained within max_age cycles
+    function void check_obligations(cycle_t now, cycle_t max_age);
+      lnd_obligation kept[$];
+      foreach (obligations[index]) begin
+        lnd_obligation item;
+        item = obligations[index];
+        if (now > item.created + max_age) begin
+          fail($sformatf(
+               "line %h read %0d returned bytes %h after a drop at %0d that neither DRAM held nor a write-back brought",
+               item.line,
+               item.read_id,
+               item.strb,
+               item.created
+               ));
+        end else begin
+          kept.push_back(item);
+        end
+      end
+      obligations = kept;
+    endfunction
+
+    // A write-back failed: its bytes are unknown until written again
+    function void dram_write_lost(line_addr_t line, line_strb_t strb);
+      lnd_wr_rec rec;
+      if (!hist.exists(line)) return;
+      rec = new();
+      rec.id = next_id++;
+      rec.kind = RecLost;
+      rec.line = line;
+      rec.issue = latest;
+      rec.complete = latest;
+      rec.done = 1'b1;
+      rec.error = 1'b1;
+      rec.stream = -1;
+      rec.strb = strb;
+      rec.alive = strb;
+      line_hist(line).recs.push_back(rec);
+    endfunction
+
+    // Return the DRAM contents of a line as the memory models hold them now
+    function line_data_t dram_line(line_addr_t line);
+      return image.read_line(line);
+    endfunction
+
+    // Cache reset: dirty data is lost, DRAM contents become the base
+    function void cache_reset(cycle_t now);
+      foreach (image.lines[line]) init_lines[line] = image.lines[line];
+      hist.delete();
+      reads.delete();
+      writes.delete();
+      txns.delete();
+      note_time(now);
+    endfunction
+
+    // Writes
+
+    function int unsigned write_issue(line_addr_t line, line_data_t data, line_strb_t strb,
+                                      cycle_t issue, int stream = -1);
+      lnd_wr_rec rec;
+      lnd_line_hist lh;
+      rec = new();
+      rec.id = next_id++;
+      rec.kind = RecWrite;
+      rec.line = line;
+      rec.issue = issue;
+      rec.complete = issue;
+      rec.done = 1'b0;
+      rec.error = 1'b0;
+      rec.stream = stream;
+      rec.seq = next_seq(stream);
+      rec.data = data;
+      rec.strb = strb;
+      rec.alive = strb;
+      lh = line_hist(line);
+      lh.recs.push_back(rec);
+      writes[rec.id] = rec;
+      note_time(issue);
+      return rec.id;
+    endfunction
+
+    function void write_complete(int unsigned handle, cycle_t now, bit error = 1'b0);
+      lnd_wr_rec rec;
+      if (!writes.exists(handle)) begin
+        fail($sformatf("write completion for unknown handle %0d", handle));
+        return;
+      end
+      rec = writes[handle];
+      rec.done = 1'b1;
+      rec.complete = now;
+      rec.error = error;
+      writes.delete(handle);
+      note_time(now);
+      prune(rec.line);
+    endfunction
+
+    // Reads
+
+    function int unsigned read_issue(line_addr_t line, cycle_t issue, int stream = -1,
+                                     bit consume = 1'b0);
+      lnd_rd_rec read;
+      lnd_wr_rec drop;
+      read = new();
+      read.id = next_id++;
+      read.line = line;
+      read.issue = issue;
+      read.stream = stream;
+      read.seq = next_seq(stream);
+      read.consume = consume;
+      read.checked = '0;
+      if (consume) begin
+        drop = new();
+        drop.id = next_id++;
+        drop.kind = RecDrop;
+        drop.line = line;
+        drop.issue = issue;
+        drop.complete = issue;
+        drop.done = 1'b0;
+        drop.error = 1'b0;
+        drop.stream = stream;
+        drop.seq = read.seq;
+        drop.data = image.read_line(line);
+        drop.strb = '1;
+        drop.alive = '1;
+        drop.owner_read = read.id;
+        line_hist(line).recs.push_back(drop);
+        read.drop = drop;
+      end
+      reads[read.id] = read;
+      note_time(issue);
+      return read.id;
+    endfunction
+
+    // Base legality of a candidate source for one byte of a read
+    function bit source_legal(lnd_line_hist lh, lnd_rd_rec read, cycle_t now, lnd_wr_rec cand,
+                              int index);
+      if (!cand.covers(index)) return 1'b0;
+      if (cand == read.drop) return 1'b0;
+      if (cand.kind == RecWrite && cand.done && cand.error && !error_writes_may_land) return 1'b0;
+      if (read_before_rec(read, now, cand)) return 1'b0;
+      foreach (lh.recs[other]) begin
+        lnd_wr_rec later;
+        later = lh.recs[other];
+        if (later == cand || later == read.drop || later.error || !later.covers(index)) continue;
+        if (rec_before_rec(cand, later) && rec_before_read(later, read)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function bit init_legal(lnd_line_hist lh, lnd_rd_rec read, int index);
+      foreach (lh.recs[other]) begin
+        lnd_wr_rec later;
+        later = lh.recs[other];
+        if (later == read.drop || later.error || !later.covers(index)) continue;
+        if (rec_before_read(later, read)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function lnd_wr_rec find_rec(lnd_line_hist lh, int unsigned id);
+      foreach (lh.recs[index]) if (lh.recs[index].id == id) return lh.recs[index];
+      return null;
+    endfunction
+
+    // A later read may not return a value older than every source of an earlier one
+    function bit floor_allows(lnd_line_hist lh, lnd_rd_rec read, lnd_wr_rec cand, int index);
+      foreach (lh.floors[fl]) begin
+        lnd_floor floor;
+        bit behind_all;
+        floor = lh.floors[fl];
+        if (!floor.strb[index] || !floor_before_read(floor, read)) continue;
+        if (floor.src_count[index] == 0) continue;
+        behind_all = 1'b1;
+        for (int unsigned src = 0; src < floor.src_count[index]; src++) begin
+          int unsigned id;
+          lnd_wr_rec   source;
+          id = floor.src_ids[floor.src_first[index]+src];
+          if (id == 0) begin
+            behind_all = 1'b0;
+            break;
+          end
+          source = find_rec(lh, id);
+          if (source == null || source == cand) begin
+            behind_all = 1'b0;
+            break;
+          end
+          if (cand == null) continue;
+          if (!rec_before_rec(cand, source)) begin
+            behind_all = 1'b0;
+            break;
+          end
+        end
+        if (behind_all) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function string legal_values(lnd_line_hist lh, lnd_rd_rec read, cycle_t now, int index);
+      string text;
+      text = "";
+      if (init_legal(lh, read, index)) begin
+        text = $sformatf("%s init=%02h", text, init_byte(read.line, index));
+      end
+      foreach (lh.recs[cand]) begin
+        lnd_wr_rec rec;
+        rec = lh.recs[cand];
+        if (!source_legal(lh, read, now, rec, index)) continue;
+        case (rec.kind)
+          RecWrite: text = $sformatf("%s w%0d=%02h", text, rec.id, rec.data[index*8+:8]);
+          RecDrop:
+          text = $sformatf("%s drop%0d=%02h(+%0d)", text, rec.id, rec.data[index*8+:8],
+                           rec.alt_data.size());
+          default: text = $sformatf("%s lost%0d=any", text, rec.id);
+        endcase
+      end
+      return text;
+    endfunction
+
+    // Check the given bytes of a read against the legal values; returns 1 when all pass
+    function bit read_check(int unsigned handle, line_strb_t strb, line_data_t data, cycle_t now);
+      lnd_rd_rec read;
+      lnd_line_hist lh;
+      lnd_floor floor;
+      lnd_obligation obligation;
+      bit ok;
+      int bad;
+      if (!reads.exists(handle)) begin
+        fail($sformatf("read check for unknown handle %0d", handle));
+        return 1'b0;
+      end
+      read = reads[handle];
+      lh   = line_hist(read.line);
+      note_time(now);
+      checks++;
+      ok = 1'b1;
+      bad = 0;
+      floor = new();
+      floor.read_id = read.id;
+      floor.complete = now;
+      floor.stream = read.stream;
+      floor.seq = read.seq;
+      floor.strb = strb;
+      floor.data = data;
+      for (int index = 0; index < LineBytes; index++) begin
+        logic [7:0] value;
+        bit found;
+        floor.src_first[index] = floor.src_ids.size();
+        floor.src_count[index] = 0;
+        if (!strb[index]) continue;
+        value = data[index*8+:8];
+        bytes_checked++;
+        found = 1'b0;
+
+        // Sources with the value that are legal for this read
+        if (init_byte(
+                read.line, index
+            ) === value && init_legal(
+                lh, read, index
+            ) && floor_allows(
+                lh, read, null, index
+            )) begin
+          found = 1'b1;
+          floor.src_ids.push_back(0);
+          floor.src_count[index]++;
+        end
+        foreach (lh.recs[cand]) begin
+          lnd_wr_rec rec;
+          rec = lh.recs[cand];
+          if (!rec.has_value(index, value)) continue;
+          if (!source_legal(lh, read, now, rec, index)) continue;
+          if (!floor_allows(lh, read, rec, index)) continue;
+          found = 1'b1;
+          floor.src_ids.push_back(rec.id);
+          floor.src_count[index]++;
+        end
+        if (!found && drop_open(lh, read, now, index)) begin
+          if (obligation == null) begin
+            obligation = new();
+            obligation.read_id = read.id;
+            obligation.line = read.line;
+            obligation.created = now;
+            obligation.strb = '0;
+            obligation.data = data;
+            obligations.push_back(obligation);
+          end
+          obligation.strb[index] = 1'b1;
+          found = 1'b1;
+        end
+        if (!found) begin
+          ok = 1'b0;
+          if (bad < 4) begin
+            fail($sformatf(
+                 "line %h byte %0d read %0d (issued %0d, stream %0d) returned %02h at %0d, legal:%s",
+                 read.line,
+                 index,
+                 read.id,
+                 read.issue,
+                 read.stream,
+                 value,
+                 now,
+                 legal_values(
+                     lh, read, now, index
+                 )
+                 ));
+          end
+          bad++;
+        end
+      end
+      if (ok) ok = atomic_check(lh, read, floor, now);
+      read.checked |= strb;
+      lh.floors.push_back(floor);
+      while (lh.floors.size() > floor_limit) void'(lh.floors.pop_front());
+      return ok;
+    endfunction
+
+    // A drop legal for this read, whose line may still get a write-back the cache started earlier
+    function bit drop_open(lnd_line_hist lh, lnd_rd_rec read, cycle_t now, int index);
+      foreach (lh.recs[cand]) begin
+        if (lh.recs[cand].kind == RecDrop && source_legal(
+                lh, read, now, lh.recs[cand], index
+            )) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // A read sees all or none of the bytes of one write line request
+    function bit atomic_check(lnd_line_hist lh, lnd_rd_rec read, lnd_floor floor, cycle_t now);
+      for (int index = 0; index < LineBytes; index++) begin
+        lnd_wr_rec seen;
+        if (!floor.strb[index] || floor.src_count[index] != 1) continue;
+        if (floor.src_ids[floor.src_first[index]] == 0) continue;
+        seen = find_rec(lh, floor.src_ids[floor.src_first[index]]);
+        if (seen == null || seen.kind != RecWrite) continue;
+        for (int other = 0; other < LineBytes; other++) begin
+          bit newer_found;
+          if (other == index || !floor.strb[other] || !seen.covers(other)) continue;
+          if (floor.src_count[other] == 0) continue;
+          newer_found = 1'b0;
+          for (int unsigned src = 0; src < floor.src_count[other]; src++) begin
+            int unsigned id;
+            lnd_wr_rec   source;
+            id = floor.src_ids[floor.src_first[other]+src];
+            if (id == 0) continue;
+            source = find_rec(lh, id);
+            if (source == null || source == seen || !rec_before_rec(source, seen)) begin
+              newer_found = 1'b1;
+              break;
+            end
+          end
+          if (!newer_found) begin
+            fail($sformatf(
+                 "line %h read %0d (issued %0d) at %0d is torn: byte %0d (%02h) comes from write %0d, byte %0d (%02h) from writes before it; legal for byte %0d:%s",
+                 read.line,
+                 read.id,
+                 read.issue,
+                 now,
+                 index,
+                 floor.data[index*8+:8],
+                 seen.id,
+                 other,
+                 floor.data[other*8+:8],
+                 other,
+                 legal_values(
+                     lh, read, now, other
+                 )
+                 ));
+            return 1'b0;
+          end
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Bytes of a read that came back with an error and were not checked
+    function void read_skip(int unsigned handle, line_strb_t strb);
+      for (int index = 0; index < LineBytes; index++) if (strb[index]) bytes_skipped++;
+    endfunction
+
+    // End of a read; a consume-once read drops its line here
+    function void read_complete(int unsigned handle, cycle_t now);
+      lnd_rd_rec read;
+      if (!reads.exists(handle)) begin
+        fail($sformatf("read completion for unknown handle %0d", handle));
+        return;
+      end
+      read = reads[handle];
+      if (read.drop != null) begin
+        read.drop.done = 1'b1;
+        read.drop.complete = now;
+      end
+      reads.delete(handle);
+      note_time(now);
+      prune(read.line);
+    endfunction
+
+    // Expected value of a byte once nothing is in flight on its line; 0 when not unique
+    function bit settled_byte(line_addr_t line, int index, output logic [7:0] value);
+      lnd_rd_rec probe;
+      lnd_line_hist lh;
+      int count;
+      bit uncertain;
+      probe = new();
+      probe.line = line;
+      probe.issue = latest + 1;
+      probe.stream = -1;
+      lh = line_hist(line);
+      count = 0;
+      uncertain = 1'b0;
+      value = '0;
+      if (init_legal(lh, probe, index)) begin
+        value = init_byte(line, index);
+        count++;
+      end
+      foreach (lh.recs[cand]) begin
+        lnd_wr_rec rec;
+        rec = lh.recs[cand];
+        if (!source_legal(lh, probe, latest + 1, rec, index)) continue;
+        if (rec.kind == RecLost || rec.alt_data.size() > 0) uncertain = 1'b1;
+        if (count == 0 || rec.data[index*8+:8] !== value) begin
+          value = rec.data[index*8+:8];
+          count++;
+        end
+      end
+      return !uncertain && count == 1;
+    endfunction
+
+    // Expected line once nothing is in flight; known marks the bytes with one legal value
+    function void settled_line(line_addr_t line, output line_data_t data, output line_strb_t known);
+      for (int index = 0; index < LineBytes; index++) begin
+        logic [7:0] value;
+        known[index] = settled_byte(line, index, value);
+        data[index*8+:8] = value;
+      end
+    endfunction
+
+    // Drop records that no open or future read can return
+    function void prune(line_addr_t line);
+      lnd_line_hist lh;
+      cycle_t horizon;
+      lnd_wr_rec kept[$];
+      if (!hist.exists(line)) return;
+      lh = hist[line];
+      if (lh.recs.size() < 2) return;
+      horizon = latest > prune_slack ? latest - prune_slack : 0;
+      foreach (reads[id]) if (reads[id].issue < horizon) horizon = reads[id].issue;
+      foreach (lh.recs[cand]) begin
+        lnd_wr_rec rec;
+        rec = lh.recs[cand];
+        if (!rec.done || rec.alive == '0) continue;
+        foreach (lh.recs[other]) begin
+          lnd_wr_rec later;
+          later = lh.recs[other];
+          if (later == rec || !later.done || later.error || later.complete >= horizon) continue;
+          if (rec_before_rec(rec, later)) rec.alive &= ~later.strb;
+        end
+      end
+      foreach (lh.recs[cand]) begin
+        if (!lh.recs[cand].done || lh.recs[cand].alive != '0) kept.push_back(lh.recs[cand]);
+      end
+      lh.recs = kept;
+      if (lh.recs.size() > history_limit && lh.recs.size() % 16 == 0) begin
+        $display("NOTE %s: line %h keeps %0d history records", name, line, lh.recs.size());
+      end
+    endfunction
+
+    // Configuration epochs
+
+    // Masks in force from reset (epoch 0)
+    function void reset_masks(part_masks_t masks);
+      epoch_masks.delete();
+      epoch_start.delete();
+      epoch_masks.push_back(masks);
+      epoch_start.push_back(0);
+    endfunction
+
+    // A commit in cycle commit_cycle: handshakes from the next cycle on use the new masks
+    function int unsigned commit_masks(part_masks_t masks, cycle_t commit_cycle);
+      epoch_masks.push_back(masks);
+      epoch_start.push_back(commit_cycle + 1);
+      return epoch_masks.size() - 1;
+    endfunction
+
+    function int unsigned epoch_at(cycle_t handshake);
+      int unsigned epoch;
+      epoch = 0;
+      foreach (epoch_start[index]) if (epoch_start[index] <= handshake) epoch = index;
+      return epoch;
+    endfunction
+
+    function way_mask_t mask_at(part_id_t part, cycle_t handshake);
+      return epoch_masks[epoch_at(handshake)][part];
+    endfunction
+
+    // A transaction's address handshake: it snapshots the epoch in force
+    function void txn_begin(longint key, part_id_t part, cycle_t handshake);
+      lnd_txn_epoch txn;
+      txn = new();
+      txn.part = part;
+      txn.epoch = epoch_at(handshake);
+      txn.mask = epoch_masks[txn.epoch][part];
+      txn.seen_mask = 1'b0;
+      txns[key] = txn;
+    endfunction
+
+    // A mask seen on one of the transaction's line requests
+    function void txn_mask(longint key, way_mask_t mask, string where = "");
+      lnd_txn_epoch txn;
+      if (!txns.exists(key)) begin
+        fail($sformatf("mask probe for unknown transaction %0h %s", key, where));
+        return;
+      end
+      txn = txns[key];
+      if (mask != txn.mask) begin
+        fail($sformatf(
+             "transaction %0h %s carries mask %h, its epoch %0d gives %h",
+             key,
+             where,
+             mask,
+             txn.epoch,
+             txn.mask
+             ));
+      end
+      if (txn.seen_mask && mask != txn.first_mask) begin
+        fail($sformatf("transaction %0h %s saw masks %h and %h", key, where, txn.first_mask, mask));
+      end
+      if (!txn.seen_mask) begin
+        txn.seen_mask  = 1'b1;
+        txn.first_mask = mask;
+      end
+    endfunction
+
+    function void txn_end(longint key);
+      if (txns.exists(key)) txns.delete(key);
+    endfunction
+
+    // An allocation chose a victim way for a request carrying this mask
+    function void check_alloc(way_mask_t mask, way_idx_t way, string where = "");
+      checks++;
+      if (mask == '0) fail($sformatf("allocation with an empty mask %s", where));
+      else if (!mask[way]) fail($sformatf("victim way %0d outside mask %h %s", way, mask, where));
+    endfunction
+
+    function void check_alloc_txn(longint key, way_idx_t way, string where = "");
+      if (!txns.exists(key)) begin
+        fail($sformatf("allocation probe for unknown transaction %0h %s", key, where));
+        return;
+      end
+      check_alloc(txns[key].mask, way, where);
+    endfunction
+
+    // Open operations, for end-of-test checks
+    function int unsigned open_reads();
+      return reads.num();
+    endfunction
+
+    function int unsigned open_writes();
+      return writes.num();
+    endfunction
+  endclass
+
+endpackage
+/* verilator lint_on DECLFILENAME */

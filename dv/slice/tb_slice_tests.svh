@@ -1,0 +1,899 @@
+// Slice tests, included in the slice test environment
+
+int unsigned tag_next = 32'h100;
+way_mask_t part_masks[NumParts] = '{
+    16'hFFFF,
+    16'h00FF,
+    16'hFF00,
+    16'h0001,
+    16'h0000,
+    16'h0F0F,
+    16'h8000,
+    16'hFFFF
+};
+
+function automatic line_addr_t fresh_line(int unsigned set);
+  return make_line(set, tag_next++);
+endfunction
+
+function automatic int unsigned rand_set();
+  return below(SetsPerSlice);
+endfunction
+
+function automatic way_mask_t one_way(int way);
+  return way_mask_t'(1 << way);
+endfunction
+
+function automatic line_strb_t byte_strb(int index);
+  line_strb_t strb;
+  strb = '0;
+  strb[index] = 1'b1;
+  return strb;
+endfunction
+
+function automatic line_strb_t granule_strb(int granule);
+  line_strb_t strb;
+  strb = '0;
+  strb[granule*8+:8] = '1;
+  return strb;
+endfunction
+
+// Strobes that leave at least one granule partly written
+function automatic line_strb_t rand_partial_strb();
+  line_strb_t strb;
+  case (below(
+      4
+  ))
+    0: strb = byte_strb(below(LineBytes));
+    1: strb = {rand32(), rand32()} & {rand32(), rand32()};
+    2: strb = line_strb_t'(16'hFFFF) << below(LineBytes - 16) + 1;
+    default: strb = {rand32(), rand32()};
+  endcase
+  if (!partial_of(strb)) strb[below(LineBytes)] ^= 1'b1;
+  if (strb == '0 || !partial_of(strb)) strb = byte_strb(below(LineBytes));
+  return strb;
+endfunction
+
+// Whole granules, but not the whole line
+function automatic line_strb_t rand_granule_strb();
+  logic [GranulesPerLine-1:0] granules;
+  line_strb_t strb;
+  granules = GranulesPerLine'(below(255) + 1);
+  for (int granule = 0; granule < GranulesPerLine; granule++) begin
+    strb[granule*8+:8] = {8{granules[granule]}};
+  end
+  return strb;
+endfunction
+
+function automatic logic [1:0] rand_halves();
+  return 2'(below(3) + 1);
+endfunction
+
+// Wait for one request and note a time-out
+task automatic run_wait(int unsigned id, string what, int timeout = 6000);
+  bit ok;
+  bit was_hung;
+  was_hung = hung;
+  wait_done(id, timeout, ok);
+  if (!was_hung && !ok) begin
+    test_notes++;
+    $display("ERROR %s %s cycle %0d: %s (request %0d) did not finish in %0d cycles", name,
+             test_name, cycle, what, id, timeout);
+  end
+endtask
+
+task automatic prime(int port, line_addr_t line, way_mask_t mask);
+  int unsigned id;
+  id = send_read(port, line, BothHalves, mask);
+  run_wait(id, "priming read");
+endtask
+
+function automatic int unsigned reads_of_line(line_addr_t line, longint unsigned since);
+  return count_events(ar_log, line, since);
+endfunction
+
+function automatic int unsigned writebacks_of_line(line_addr_t line, longint unsigned since);
+  return count_events(aw_log, line, since);
+endfunction
+
+// Fill the response queue of a port up to a number of beats with single-beat hits
+task automatic fill_response_queue(int port, line_addr_t resident, int beats);
+  int waited;
+  hold_drain[port] = 1'b1;
+  for (int index = 0; index < beats; index++) void'(send_read(port, resident, 2'b01, AllWays));
+  waited = 0;
+  while (rsp_fill[port] < beats && waited < 3000) begin
+    tick();
+    waited++;
+  end
+  expect_true(rsp_fill[port] == beats, $sformatf(
+              "response queue of port %0d holds %0d of %0d beats", port, rsp_fill[port], beats));
+endtask
+
+task automatic test_smoke();
+  line_addr_t first, second;
+  int unsigned id;
+  test_begin("smoke");
+  memory_fixed(60);
+  first = fresh_line(rand_set());
+  second = fresh_line(rand_set());
+  id = send_write(0, first, rand_line(), '1, AllWays);
+  run_wait(id, "full write to a missing line");
+  id = send_read(1, first, BothHalves, AllWays);
+  run_wait(id, "read of the written line");
+  id = send_read(2, second, BothHalves, AllWays);
+  run_wait(id, "read of a missing line");
+  id = send_write(3, first, rand_line(), rand_partial_strb(), AllWays);
+  run_wait(id, "partial write hit");
+  id = send_read(0, first, 2'b01, AllWays);
+  run_wait(id, "read of the low half");
+  id = send_read(0, first, 2'b10, AllWays);
+  run_wait(id, "read of the high half");
+  test_end();
+endtask
+
+// Review finding 1: a partial write, then a full write, read or partial write, back to back
+task automatic test_partial_then_full();
+  int cases;
+  test_begin("partial_write_back_to_back");
+  memory_fixed(60);
+  cases = 0;
+  for (int hit = 0; hit < 2; hit++) begin
+    for (int two_ports = 0; two_ports < 2; two_ports++) begin
+      for (int second = 0; second < 3; second++) begin
+        for (int gap = 0; gap < 4; gap++) begin
+          line_addr_t line;
+          int unsigned first_id, second_id, final_id;
+          int byte_index;
+          int port_b;
+          line = fresh_line(rand_set());
+          if (hit != 0) prime(3, line, AllWays);
+          port_b = two_ports != 0 ? 1 : 0;
+          byte_index = below(LineBytes);
+          tick();
+          first_id = send_write(0, line, rand_line(), byte_strb(byte_index), AllWays);
+          tick(gap);
+          case (second)
+            0: second_id = send_write(port_b, line, rand_line(), '1, AllWays);
+            1: second_id = send_read(port_b, line, BothHalves, AllWays);
+            default: begin
+              second_id =
+                  send_write(port_b, line, rand_line(), byte_strb(byte_index ^ below(2)), AllWays);
+            end
+          endcase
+          run_wait(first_id, "partial write");
+          run_wait(second_id, "second request");
+          final_id = send_read(2, line, BothHalves, AllWays);
+          run_wait(final_id, "read back");
+          cases++;
+        end
+      end
+    end
+    $display("%s: %0d cases done (hit=%0d)", name, cases, hit);
+  end
+  test_end();
+endtask
+
+// Review finding 2: a request to a missing line timed around its fill and install
+task automatic test_fill_install_sweep();
+  localparam int Latency = 60;
+  int cases;
+  test_begin("fill_install_sweep");
+  memory_fixed(Latency);
+  cases = 0;
+  for (int first = 0; first < 2; first++) begin
+    for (int second = 0; second < 5; second++) begin
+      for (int same_port = 0; same_port < 2; same_port++) begin
+
+        // Stash writes and consume-once reads are also swept across the whole miss
+        for (int offset = second < 3 ? -4 : -56; offset <= 12; offset += second < 3 ? 1 : 2) begin
+          line_addr_t line;
+          way_mask_t  first_mask;
+          int unsigned first_id, second_id, final_id;
+          longint unsigned start, fill_ar, target;
+          int port_b;
+          line = fresh_line(rand_set());
+          port_b = same_port != 0 ? 0 : 1;
+          first_mask = second == 3 ? 16'h00FF : AllWays;
+          tick();
+          start = cycle;
+          if (first == 0) first_id = send_read(0, line, BothHalves, first_mask);
+          else first_id = send_write(0, line, rand_line(), rand_partial_strb(), first_mask);
+          wait_event(ar_log, line, start, 500, fill_ar);
+          if (fill_ar == 0) begin
+            expect_true(1'b0, $sformatf("no fill read for a miss to %h", line));
+            run_wait(first_id, "first request");
+            continue;
+          end
+
+          // RVALID of the fill rises Latency cycles after its AR handshake
+          target = longint'(fill_ar) + longint'(Latency) + longint'(offset);
+          if (target <= cycle + 1) target = cycle + 1;
+          until_cycle(target);
+          case (second)
+            0: second_id = send_write(port_b, line, rand_line(), rand_partial_strb(), AllWays);
+            1: second_id = send_write(port_b, line, rand_line(), '1, AllWays);
+            2: second_id = send_read(port_b, line, BothHalves, AllWays);
+            3: second_id = send_write(port_b, line, rand_line(), '1, 16'hFF00, 3'd2, 1'b1);
+            default: second_id = send_read(port_b, line, rand_halves(), AllWays, '0, 1'b1);
+          endcase
+          run_wait(first_id, "first request");
+          run_wait(second_id, "request timed to the fill");
+          final_id = send_read(2, line, BothHalves, AllWays);
+          run_wait(final_id, "read back");
+          cases++;
+        end
+      end
+    end
+    $display("%s: %0d cases done", name, cases);
+  end
+  test_end();
+endtask
+
+// Review finding 4: consume-once target between two read targets, also with every MSHR busy
+task automatic test_consume_between_reads();
+  test_begin("consume_between_reads");
+  memory_fixed(100);
+  for (int variant = 0; variant < 9; variant++) begin
+    line_addr_t line;
+    line_data_t dram;
+    int unsigned first_id, consume_id, last_id, write_id, check_id;
+    int unsigned misses[$];
+    int unsigned rewinds_before;
+    int spacing;
+    line = fresh_line(rand_set());
+    dram = image.read_line(line);
+    spacing = variant == 2 ? 4 : 1;
+    write_id = 0;
+    misses.delete();
+    tick();
+    rewinds_before = rewinds[1] + rewinds[2] + rewinds[3];
+
+    // Variants 4 and 5 first fill every MSHR with misses to other lines
+    if (variant == 4) begin
+      memory_fixed(200);
+      for (int index = 0; index < NumMshrs + 8; index++) begin
+        misses.push_back(send_read(index % NumPorts, fresh_line(rand_set()), BothHalves, AllWays));
+      end
+      tick(20);
+    end
+    first_id = send_read(0, line, BothHalves, AllWays);
+    tick(spacing);
+
+    // Variants 1, 6, 7 and 8 merge a partial, full, stash or granule write ahead of the drop
+    case (variant)
+      1: write_id = send_write(3, line, rand_line(), rand_partial_strb(), AllWays);
+      6: write_id = send_write(3, line, rand_line(), '1, AllWays);
+      7: write_id = send_write(3, line, rand_line(), '1, AllWays, '0, 1'b1);
+      8: write_id = send_write(3, line, rand_line(), rand_granule_strb(), AllWays);
+      default: ;
+    endcase
+    if (write_id != 0) tick(spacing);
+    consume_id = send_read(1, line, variant == 3 ? 2'b01 : BothHalves, AllWays, '0, 1'b1);
+    tick(spacing);
+    last_id = send_read(2, line, BothHalves, AllWays);
+    if (variant == 5) begin
+      memory_fixed(200);
+      for (int index = 0; index < NumMshrs + 8; index++) begin
+        misses.push_back(send_read(3, fresh_line(rand_set()), BothHalves, AllWays));
+      end
+    end
+    run_wait(first_id, "first read target", 20000);
+    run_wait(consume_id, "consume-once target", 20000);
+    run_wait(last_id, "read target after the consume-once", 20000);
+    if (write_id != 0) run_wait(write_id, "merged write", 20000);
+    foreach (misses[index]) run_wait(misses[index], "miss filling the MSHRs", 20000);
+    check_id = send_read(3, line, BothHalves, AllWays);
+    run_wait(check_id, "read after the consume-once", 20000);
+
+    // With no reject the targets kept their arrival order, so a merged write precedes the drop
+    if (write_id == 0 || rewinds[1] + rewinds[2] + rewinds[3] == rewinds_before) begin
+      if (is_done(last_id) && !done_error[last_id]) begin
+        expect_true(
+            done_data[last_id] == dram, $sformatf(
+            "variant %0d: read target after the consume-once of %h differs from DRAM", variant, line
+            ));
+      end
+      if (is_done(check_id) && !done_error[check_id]) begin
+        expect_true(done_data[check_id] == dram, $sformatf(
+                    "variant %0d: line %h after consume-once differs from DRAM", variant, line));
+      end
+    end
+    memory_fixed(100);
+    $display("%s: variant %0d done", name, variant);
+  end
+  test_end();
+endtask
+
+// Review finding 5: read of an evicted line timed to the write-back's B
+task automatic test_evict_b_sweep();
+  localparam int Latency = 60;
+  int cases;
+  test_begin("evict_b_sweep");
+  memory_fixed(Latency);
+  cases = 0;
+  for (int mode = 0; mode < 3; mode++) begin
+    for (int offset = -6; offset <= 10; offset++) begin
+      line_addr_t victim, other;
+      way_mask_t mask, read_mask;
+      int unsigned write_id, evict_id, read_id;
+      longint unsigned start, last_w, target;
+      bit ok;
+      int set;
+      set = rand_set();
+      victim = fresh_line(set);
+      other = fresh_line(set);
+      mask = one_way(below(NumWays));
+      read_mask = mode == 0 ? mask : mode == 1 ? AllWays : NoWays;
+      write_id = send_write(0, victim, rand_line(), '1, mask);
+      run_wait(write_id, "write making the victim dirty");
+      wait_idle(3000, ok);
+      tick();
+      start = cycle;
+      evict_id = send_read(1, other, BothHalves, mask);
+      wait_event(wlast_log, victim, start, 2000, last_w);
+      if (last_w == 0) begin
+        expect_true(1'b0, $sformatf("no write-back of dirty victim %h", victim));
+        run_wait(evict_id, "evicting read");
+        continue;
+      end
+
+      // B is presented Latency cycles after the last W beat
+      target = longint'(last_w) + longint'(Latency) + longint'(offset);
+      if (target <= cycle + 1) target = cycle + 1;
+      until_cycle(target);
+      read_id = send_read(2, victim, BothHalves, read_mask);
+      run_wait(evict_id, "evicting read");
+      run_wait(read_id, "read of the evicted line");
+      cases++;
+    end
+    $display("%s: %0d cases done", name, cases);
+  end
+  test_end();
+endtask
+
+// Second review case 1: one-way mask, X and Y in one set, one port's response queue held full
+task automatic test_held_response_queue();
+  test_begin("held_response_queue");
+  memory_fixed(60);
+  for (int credits = 0; credits < 3; credits++) begin
+    for (int resident = 0; resident < 2; resident++) begin
+      line_addr_t x, y, filler;
+      way_mask_t mask;
+      int unsigned read_x, read_y;
+      bit ok;
+      int set;
+      set = rand_set();
+      x = fresh_line(set);
+      y = fresh_line(set);
+      filler = fresh_line(rand_set());
+      mask = one_way(below(NumWays));
+      prime(0, filler, AllWays);
+      if (resident != 0) prime(0, x, mask);
+      fill_response_queue(0, filler, RspQueueDepth - credits);
+      read_x = send_read(0, x, BothHalves, mask);
+      read_y = send_read(1, y, BothHalves, mask);
+      wait_done(read_y, 4000, ok);
+      expect_true(ok, $sformatf(
+                  "credits %0d resident %0d: port 1 read of Y stuck behind port 0's full response queue",
+                  credits,
+                  resident
+                  ));
+      tick(50);
+      hold_drain[0] = 1'b0;
+      run_wait(read_x, "port 0 read of X after the release", 8000);
+      if (!ok) run_wait(read_y, "port 1 read of Y after the release", 8000);
+      $display("%s: credits %0d resident %0d done", name, credits, resident);
+    end
+  end
+  test_end();
+endtask
+
+// Second review case 3: ordered reads of one word around another port's write
+task automatic test_ordered_reads_around_write();
+  int cases;
+  test_begin("ordered_reads_around_write");
+  memory_fixed(60);
+  cases = 0;
+  for (int credits = 0; credits < 3; credits++) begin
+    for (int offset = -1; offset <= 4; offset++) begin
+      for (int release_delay = 0; release_delay <= 30; release_delay += 15) begin
+        line_addr_t line, filler;
+        line_data_t old_line, new_line;
+        line_strb_t known;
+        logic [1:0] halves;
+        logic [63:0] old_word, new_word, first_word, second_word;
+        int unsigned first_id, second_id, write_id;
+        longint unsigned start;
+        int granule;
+        line   = fresh_line(rand_set());
+        filler = fresh_line(rand_set());
+        prime(2, filler, AllWays);
+        prime(2, line, AllWays);
+        model.settled_line(line, old_line, known);
+        granule  = below(GranulesPerLine);
+        halves   = granule < GranulesPerLine / 2 ? 2'b01 : 2'b10;
+        new_line = rand_line();
+        fill_response_queue(0, filler, RspQueueDepth - credits);
+        tick();
+        start = cycle;
+        first_id = send_read(0, line, halves, AllWays);
+        tick();
+        second_id = send_read(0, line, halves, AllWays);
+        until_cycle(longint'(start) + longint'(offset) + 3);
+        write_id = send_write(1, line, new_line, granule_strb(granule), AllWays);
+        tick(release_delay);
+        hold_drain[0] = 1'b0;
+        run_wait(first_id, "first ordered read");
+        run_wait(second_id, "second ordered read");
+        run_wait(write_id, "write from the other port");
+        if (is_done(first_id) && is_done(second_id)) begin
+          old_word = old_line[granule*64+:64];
+          new_word = new_line[granule*64+:64];
+          first_word = done_data[first_id][granule*64+:64];
+          second_word = done_data[second_id][granule*64+:64];
+          expect_true(!(first_word == new_word && second_word == old_word && known[granule*8]),
+                      $sformatf(
+                      "second read returned the old word after the first saw the new (credits %0d offset %0d release %0d)",
+                      credits,
+                      offset,
+                      release_delay
+                      ));
+        end
+        cases++;
+      end
+    end
+    $display("%s: %0d cases done", name, cases);
+  end
+  test_end();
+endtask
+
+// Second review case 4: hits of one port while dirty misses saturate the eviction buffer
+task automatic test_hits_under_writebacks();
+  localparam way_mask_t HotMask = 16'h8000;
+  localparam way_mask_t BusyMask = 16'h7FFF;
+  line_addr_t hot[16];
+  int background_sets;
+  int unsigned hot_done_start, hot_done_end, hot_next;
+  longint unsigned window_start;
+  real alone, loaded;
+  bit ok;
+  test_begin("hits_under_writebacks");
+  memory_fixed(200);
+  background_sets = SetsPerSlice < 16 ? SetsPerSlice : 16;
+
+  // Resident lines of port 3 in way 15, dirty lines everywhere else
+  for (int index = 0; index < 16; index++) begin
+    hot[index] = fresh_line(index % SetsPerSlice);
+    void'(send_read(3, hot[index], 2'b01, HotMask));
+  end
+  for (int set = 0; set < background_sets; set++) begin
+    for (int way = 0; way < NumWays - 1; way++) begin
+      int port;
+      port = (set * NumWays + way) % 3;
+      while (port_load(port) > 24) tick();
+      void'(send_write(port, fresh_line(set), rand_line(), '1, BusyMask));
+    end
+  end
+  wait_idle(40000, ok);
+  expect_true(ok, "setup did not finish");
+
+  // Hits alone
+  hot_next = 0;
+  hot_done_start = reads_done_on_port(3);
+  window_start = cycle;
+  while (cycle < window_start + 2000) begin
+    while (port_load(3) < 12) void'(send_read(3, hot[hot_next++%16], 2'b01, HotMask));
+    tick();
+  end
+  hot_done_end = reads_done_on_port(3);
+  alone = real'(hot_done_end - hot_done_start) / 2000.0;
+  wait_idle(20000, ok);
+
+  // Hits while dirty misses keep the eviction buffer full
+  memory_max_open_writes = 0;
+  window_start = cycle;
+  hot_done_start = 0;
+  while (cycle < window_start + 4000) begin
+    if (cycle == window_start + 1000) hot_done_start = reads_done_on_port(3);
+    for (int port = 0; port < 3; port++) begin
+      if (port_load(port) < 16) begin
+        void'(send_write(port, fresh_line(below(background_sets)), rand_line(), '1, BusyMask));
+      end
+    end
+    while (port_load(3) < 12) void'(send_read(3, hot[hot_next++%16], 2'b01, HotMask));
+    tick();
+  end
+  hot_done_end = reads_done_on_port(3);
+  loaded = real'(hot_done_end - hot_done_start) / 3000.0;
+  $display(
+      "%s: hit throughput of port 3: %0.3f per cycle alone, %0.3f per cycle with write-backs saturated (at most %0d write bursts open at the memory, %0d rewinds on port 3)",
+      name, alone, loaded, memory_max_open_writes, rewinds[3]);
+  expect_true(hot_done_end > hot_done_start, "no hit completed while write-backs were saturated");
+  test_end();
+endtask
+
+function automatic int unsigned reads_done_on_port(int port);
+  return port_reads_done[port];
+endfunction
+
+// Allocation stays inside the mask; an empty mask never allocates
+task automatic test_mask_confinement();
+  line_addr_t owned[4];
+  line_addr_t spare, x, y;
+  longint unsigned since;
+  int unsigned id;
+  int set;
+  bit ok;
+  test_begin("mask_confinement");
+  memory_fixed(60);
+  set = rand_set();
+  for (int index = 0; index < 4; index++) owned[index] = fresh_line(set);
+
+  // Older lines of the set may outlive new ones under RRIP, so read until all four hit
+  for (int round = 0; round < 6; round++) begin
+    int unsigned misses;
+    since = cycle;
+    for (int index = 0; index < 4; index++) prime(index % NumPorts, owned[index], 16'h000F);
+    misses = 0;
+    for (int index = 0; index < 4; index++) misses += reads_of_line(owned[index], since);
+    if (round > 0 && misses == 0) break;
+    expect_true(round < 5, "four lines of mask 000f never all resident in its four ways");
+  end
+  for (int index = 0; index < 40; index++) begin
+    void'(send_read(index % NumPorts, fresh_line(set), BothHalves, 16'hFFF0, 3'd2));
+  end
+  wait_idle(20000, ok);
+  since = cycle;
+  for (int index = 0; index < 4; index++) prime(index % NumPorts, owned[index], 16'h000F);
+  for (int index = 0; index < 4; index++) begin
+    expect_true(reads_of_line(owned[index], since) == 0, $sformatf(
+                "line %h of mask 000f was evicted by allocations with mask fff0", owned[index]));
+  end
+
+  // Empty mask reads come from DRAM every time
+  spare = fresh_line(set);
+  since = cycle;
+  for (int round = 0; round < 3; round++) begin
+    id = send_read(round, spare, BothHalves, NoWays, 3'd4);
+    run_wait(id, "empty-mask read");
+  end
+  expect_true(reads_of_line(spare, since) == 3, $sformatf(
+              "three empty-mask reads made %0d DRAM reads", reads_of_line(spare, since)));
+  since = cycle;
+  for (int index = 0; index < 4; index++) prime(index % NumPorts, owned[index], 16'h000F);
+  for (int index = 0; index < 4; index++) begin
+    expect_true(reads_of_line(owned[index], since) == 0, $sformatf(
+                "line %h evicted by an empty-mask read", owned[index]));
+  end
+
+  // Empty mask writes go to DRAM
+  for (int round = 0; round < 2; round++) begin
+    int unsigned writes_before;
+    writes_before = image.writes_of(spare);
+    id = send_write(round, spare, rand_line(), round == 0 ? rand_partial_strb() : '1, NoWays, 3'd4);
+    run_wait(id, "empty-mask write");
+    wait_idle(3000, ok);
+    expect_true(image.writes_of(spare) == writes_before + 1, $sformatf(
+                "empty-mask write made %0d DRAM writes", image.writes_of(spare) - writes_before));
+    id = send_read(2, spare, BothHalves, NoWays, 3'd4);
+    run_wait(id, "empty-mask read back");
+  end
+
+  // One way: X and Y take turns
+  set = rand_set();
+  x = fresh_line(set);
+  y = fresh_line(set);
+  since = cycle;
+  for (int round = 0; round < 2; round++) begin
+    prime(0, x, 16'h0010);
+    prime(1, y, 16'h0010);
+  end
+  expect_true(reads_of_line(x, since) == 2 && reads_of_line(y, since) == 2, $sformatf(
+              "one-way mask: %0d and %0d DRAM reads for X and Y, 2 each expected",
+              reads_of_line(
+                  x, since
+              ),
+              reads_of_line(
+                  y, since
+              )
+              ));
+  test_end();
+endtask
+
+// Stash writes allocate without DRAM reads; consume-once drops without write-back
+task automatic test_stash_and_consume();
+  test_begin("stash_and_consume");
+  memory_fixed(60);
+
+  // Full-line stash write
+  for (int round = 0; round < 4; round++) begin
+    line_addr_t line;
+    longint unsigned since;
+    int unsigned id;
+    line = fresh_line(rand_set());
+    since = cycle;
+    id = send_write(round, line, rand_line(), '1, AllWays, '0, 1'b1);
+    run_wait(id, "stash write");
+    id = send_read((round + 1) % NumPorts, line, BothHalves, AllWays);
+    run_wait(id, "read after the stash write");
+    expect_true(reads_of_line(line, since) == 0, $sformatf(
+                "full-line stash write and hit made %0d DRAM reads", reads_of_line(line, since)));
+  end
+
+  // Consume-once of a dirty line, whole and half
+  for (int round = 0; round < 4; round++) begin
+    line_addr_t line;
+    line_data_t dram;
+    longint unsigned since;
+    int unsigned id, writes_before;
+    bit ok;
+    line = fresh_line(rand_set());
+    id   = send_write(0, line, rand_line(), '1, AllWays);
+    run_wait(id, "write making the line dirty");
+    if (round >= 2) begin
+      id = send_write(3, line, rand_line(), rand_partial_strb(), AllWays);
+      run_wait(id, "partial write to the dirty line");
+    end
+    wait_idle(3000, ok);
+    writes_before = image.writes_of(line);
+    dram = image.read_line(line);
+    since = cycle;
+    id = send_read(1, line, round % 2 == 0 ? BothHalves : 2'b01, AllWays, '0, 1'b1);
+    run_wait(id, "consume-once read");
+    wait_idle(3000, ok);
+    tick(200);
+    expect_true(image.writes_of(line) == writes_before, "consume-once wrote the dropped line back");
+    id = send_read(2, line, BothHalves, AllWays);
+    run_wait(id, "read after the consume-once");
+    if (is_done(id) && !done_error[id]) begin
+      expect_true(done_data[id] == dram, $sformatf(
+                  "line %h after consume-once differs from what DRAM held", line));
+    end
+    expect_true(reads_of_line(line, since) == 1, $sformatf(
+                "read after the drop made %0d DRAM reads", reads_of_line(line, since)));
+  end
+
+  // Consume-once miss does not allocate
+  for (int round = 0; round < 2; round++) begin
+    line_addr_t line;
+    longint unsigned since;
+    int unsigned id;
+    line = fresh_line(rand_set());
+    since = cycle;
+    id = send_read(round, line, BothHalves, AllWays, '0, 1'b1);
+    run_wait(id, "consume-once miss");
+    id = send_read(round + 1, line, BothHalves, AllWays);
+    run_wait(id, "read after the consume-once miss");
+    expect_true(
+        reads_of_line(line, since) == 2, $sformatf(
+        "consume-once miss and read made %0d DRAM reads, 2 expected", reads_of_line(line, since)));
+  end
+  test_end();
+endtask
+
+// A full-line stash write to a line held in a way outside its own mask
+task automatic test_stash_hit_outside_mask();
+  test_begin("stash_hit_outside_mask");
+  memory_fixed(60);
+  for (int round = 0; round < 8; round++) begin
+    line_addr_t line;
+    way_mask_t first_mask, stash_mask;
+    int unsigned id;
+    bit ok;
+    line = fresh_line(rand_set());
+    first_mask = one_way(below(8));
+    stash_mask = round % 2 == 0 ? 16'hFF00 : 16'hFFFF & ~first_mask;
+    id = send_write(0, line, rand_line(), round < 4 ? '1 : rand_partial_strb(), first_mask);
+    run_wait(id, "write placing the line");
+    id = send_write(1, line, rand_line(), '1, stash_mask, 3'd2, 1'b1);
+    run_wait(id, "stash write to the resident line");
+    id = send_read(2, line, BothHalves, AllWays);
+    run_wait(id, "read after the stash write");
+    id = send_write(3, line, rand_line(), rand_partial_strb(), AllWays);
+    run_wait(id, "partial write after the stash write");
+    id = send_read(0, line, BothHalves, AllWays);
+    run_wait(id, "read after the partial write");
+    id = send_read(1, line, BothHalves, AllWays, '0, 1'b1);
+    run_wait(id, "consume-once read");
+    wait_idle(3000, ok);
+    id = send_read(2, line, BothHalves, AllWays);
+    run_wait(id, "read after the consume-once");
+    if (is_done(id) && !done_error[id]) begin
+      expect_true(done_data[id] == image.read_line(line), $sformatf(
+                  "round %0d: line %h after consume-once differs from DRAM", round, line));
+    end
+  end
+  test_end();
+endtask
+
+// A miss that copies its line from an eviction entry, with writes merging around the copy
+task automatic test_forward_merge_sweep();
+  int cases;
+  test_begin("forward_merge_sweep");
+  memory_fixed(200);
+  cases = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int offset = 0; offset <= 14; offset++) begin
+      line_addr_t line;
+      line_data_t written;
+      line_strb_t strb;
+      int unsigned around_id, read_id, write_id, final_id;
+      longint unsigned start;
+      line = fresh_line(rand_set());
+
+      // An empty-mask full-line write leaves the line in a full eviction entry until its B
+      around_id = send_write(0, line, rand_line(), '1, NoWays, 3'd4);
+      run_wait(around_id, "empty-mask write");
+      tick();
+      start   = cycle;
+      read_id = send_read(1, line, BothHalves, AllWays);
+      until_cycle(longint'(start) + longint'(offset) + 1);
+      written = rand_line();
+      strb = kind == 0 ? '1 : kind == 1 ? rand_partial_strb() : rand_granule_strb();
+      write_id = send_write(2, line, written, strb, AllWays);
+      run_wait(read_id, "read copying from the eviction entry");
+      run_wait(write_id, "write merging around the copy");
+      final_id = send_read(3, line, BothHalves, AllWays);
+      run_wait(final_id, "read back");
+      if (is_done(
+              final_id
+          ) && !done_error[final_id] && is_done(
+              write_id
+          ) && !done_error[write_id]) begin
+        for (int index = 0; index < LineBytes; index++) begin
+          if (strb[index] && done_data[final_id][index*8+:8] != written[index*8+:8]) begin
+            expect_true(1'b0, $sformatf(
+                        "kind %0d offset %0d: byte %0d of %h lost the write acknowledged before the read",
+                        kind,
+                        offset,
+                        index,
+                        line
+                        ));
+            break;
+          end
+        end
+      end
+      cases++;
+    end
+    $display("%s: %0d cases done", name, cases);
+  end
+  test_end();
+endtask
+
+// DRAM errors: a failed fill answers every target with SLVERR, a failed write-back is reported
+task automatic test_memory_errors();
+  test_begin("memory_errors");
+  memory_fixed(60);
+  for (int round = 0; round < 6; round++) begin
+    line_addr_t line;
+    int unsigned read_id, write_id, target_id, check_id;
+    line = fresh_line(rand_set());
+    image.read_error_lines[line] = 1;
+    read_id = send_read(0, line, BothHalves, AllWays);
+    tick(1 + round);
+    write_id  = send_write(1, line, rand_line(), rand_partial_strb(), AllWays);
+    target_id = send_read(2, line, round % 2 == 0 ? 2'b01 : BothHalves, AllWays);
+    run_wait(read_id, "read of a line whose fill fails");
+    run_wait(write_id, "write merged into the failed fill");
+    run_wait(target_id, "read target of the failed fill");
+    expect_true(!is_done(read_id) || done_error[read_id], "read of a failed fill answered OKAY");
+    check_id = send_read(3, line, BothHalves, AllWays);
+    run_wait(check_id, "read after the failed fill");
+  end
+
+  // Write-backs answered with SLVERR, from a dirty eviction and from an empty-mask write
+  for (int round = 0; round < 4; round++) begin
+    line_addr_t victim, other;
+    way_mask_t mask;
+    int unsigned id;
+    int set;
+    bit ok;
+    set = rand_set();
+    victim = fresh_line(set);
+    other = fresh_line(set);
+    mask = one_way(below(NumWays));
+    image.write_error_lines[victim] = 1;
+    if (round % 2 == 0) begin
+      id = send_write(0, victim, rand_line(), '1, mask);
+      run_wait(id, "write making the victim dirty");
+      id = send_read(1, other, BothHalves, mask);
+      run_wait(id, "read evicting the dirty victim");
+    end else begin
+      id = send_write(0, victim, rand_line(), rand_partial_strb(), NoWays, 3'd4);
+      run_wait(id, "empty-mask write");
+    end
+    wait_idle(3000, ok);
+    expect_true(image.write_error_lines[victim] == 0, "write-back of the victim never sent");
+    id = send_read(2, victim, BothHalves, AllWays);
+    run_wait(id, "read after the failed write-back");
+  end
+  test_end();
+endtask
+
+// Random mix on a small set of lines
+task automatic test_random(string test, int count, int unsigned stall, int unsigned read_errors,
+                           int unsigned write_errors, int set_count, int tag_count,
+                           int unsigned drain_stall, int unsigned push_stall);
+  int unsigned set_pool[$];
+  int unsigned tag_base;
+  int sent;
+  test_begin(test);
+  memory_random(stall, read_errors, write_errors);
+  mem.interleave_r = 1'b1;
+  drain_stall_permille = drain_stall;
+  push_stall_permille = push_stall;
+  for (int index = 0; index < set_count; index++) set_pool.push_back(rand_set());
+  tag_base = tag_next;
+  tag_next += tag_count;
+  sent = 0;
+  while (sent < count) begin
+    tick();
+    for (int attempt = 0; attempt < 3 && sent < count; attempt++) begin
+      int port;
+      line_addr_t line;
+      port = below(NumPorts);
+      if (port_load(port) >= 24) continue;
+      if (chance(850)) line = make_line(set_pool[below(set_count)], tag_base + below(tag_count));
+      else line = make_line(rand_set(), tag_base + below(tag_count));
+      random_request(port, line);
+      sent++;
+      if (sent % 500 == 0) begin
+        $display("%s: %s %0d of %0d requests sent at cycle %0d", name, test, sent, count, cycle);
+      end
+    end
+    if (chance(4)) begin
+      int port;
+      port = below(NumPorts);
+      hold_drain[port] = !hold_drain[port] && chance(500);
+    end
+  end
+  for (int port = 0; port < NumPorts; port++) hold_drain[port] = 1'b0;
+  test_end();
+endtask
+
+function automatic void random_request(int port, line_addr_t line);
+  part_id_t part;
+  way_mask_t mask;
+  int kind;
+  part = part_id_t'(below(NumParts));
+  mask = part_masks[part];
+  kind = below(100);
+  if (kind < 40) void'(send_read(port, line, rand_halves(), mask, part));
+  else if (kind < 46) void'(send_read(port, line, rand_halves(), mask, part, 1'b1));
+  else if (kind < 60) void'(send_write(port, line, rand_line(), '1, mask, part));
+  else if (kind < 66) void'(send_write(port, line, rand_line(), '1, mask, part, 1'b1));
+  else if (kind < 82) void'(send_write(port, line, rand_line(), rand_partial_strb(), mask, part));
+  else if (kind < 94) void'(send_write(port, line, rand_line(), rand_granule_strb(), mask, part));
+  else void'(send_write(port, line, rand_line(), rand_partial_strb(), mask, part, 1'b1));
+endfunction
+
+// Run every test, or only those named by +test=NAME
+function automatic bit selected(string test);
+  string only;
+  if (!$value$plusargs("test=%s", only)) return 1'b1;
+  return only == test;
+endfunction
+
+task automatic run_tests();
+  if (selected("smoke")) test_smoke();
+  if (selected("mask_confinement")) test_mask_confinement();
+  if (selected("stash_and_consume")) test_stash_and_consume();
+  if (selected("partial_write_back_to_back")) test_partial_then_full();
+  if (selected("fill_install_sweep")) test_fill_install_sweep();
+  if (selected("consume_between_reads")) test_consume_between_reads();
+  if (selected("evict_b_sweep")) test_evict_b_sweep();
+  if (selected("held_response_queue")) test_held_response_queue();
+  if (selected("ordered_reads_around_write")) test_ordered_reads_around_write();
+  if (selected("hits_under_writebacks")) test_hits_under_writebacks();
+  if (selected("memory_errors")) test_memory_errors();
+  if (selected("stash_hit_outside_mask")) test_stash_hit_outside_mask();
+  if (selected("forward_merge_sweep")) test_forward_merge_sweep();
+  if (selected("random")) test_random("random", 8000, 100, 0, 0, 4, 24, 200, 100);
+  if (selected("random_backpressure")) begin
+    test_random("random_backpressure", 4000, 400, 0, 0, 2, 24, 600, 300);
+  end
+  if (selected("random_errors")) test_random("random_errors", 4000, 200, 20, 20, 3, 24, 300, 100);
+  if (selected("random_one_set")) test_random("random_one_set", 4000, 100, 0, 0, 1, 20, 200, 50);
+  if (selected("random_few_lines")) test_random("random_few_lines", 4000, 100, 0, 0, 1, 3, 300, 50);
+endtask
