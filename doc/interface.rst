@@ -368,4 +368,22 @@ an older write-back of the same line has not sent its own. Read data may
 return in any order across IDs. Write-backs are sent on channels that never
 wait for reads.
 
+Maintenance and prefill
+-----------------------
+
+The maintenance engine, the frame-boundary reclaim and the stash prefill
+engine are not in this release, and their registers are reserved. These rules
+are fixed for them now, because the tests are written against them.
+
+- A maintenance command, a reclaim or a prefill written before every slice has
+  finished its clear after reset waits until the clear is done.
+- A flush or clean reports done only when every line of its scope that was
+  dirty when it started is in DRAM. This includes lines that ordinary misses
+  evicted meanwhile: a walker is done when its last set is walked and every
+  eviction buffer entry that was live at that moment has received its B.
+- A prefill line is finished when it hits, meets the line in an MSHR, or its
+  MSHR retires, whether the fill succeeded or failed. A failed fill sets the
+  prefill error status. A descriptor whose mask snapshot is empty finishes
+  without fetching.
+
 .. include:: registers.rst
