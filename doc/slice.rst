@@ -80,7 +80,8 @@ Requests and outcomes
 
    * - Case
      - Outcome
-   * - An MSHR holds the line and has not offered its install
+   * - An MSHR holds the line, is still fetching or ready, and has not
+       offered its install
      - Merge: a read appends a target, a write merges its bytes into the line
        buffer and appends an ack target. A full target list rejects
    * - An MSHR holds the line in any other phase, or is non-allocating
@@ -141,9 +142,11 @@ target releases the way. A non-allocating MSHR goes to Replay as soon as its
 line is complete.
 
 The install slot writes the tag at S0, the state at S2 (valid, dirty if any
-byte was written, RRPV 2) and the whole line at S3. Then each target takes a
-replay slot in order. A write target produces its ack at S6. A read target is
-an ordinary lookup that hits the installed line. If the line has gone (a
+byte was written, RRPV 2) and the whole line at S3. If the oldest target is a
+write, the install slot also sends its ack at S6, and an MSHR with no other
+target retires with the install. Then each remaining target takes a replay
+slot in order. A write target produces its ack at S6. A read target is an
+ordinary lookup that hits the installed line. If the line has gone (a
 consume-once target dropped it), the replay misses and the MSHR is re-armed
 with a new fill into its own reserved way, keeping its remaining targets.
 Each MSHR has at most one replay in flight.
@@ -162,6 +165,10 @@ Hazards
    * - A write merges after the install has taken the line buffer
      - An MSHR takes no merges from the cycle its install is offered. The
        request is rejected, and its retry hits the installed line
+   * - A merge meets a fill that fails between S1 and S2
+     - The failed MSHR goes to Replay without an install, so S2 checks the
+       MSHR's phase again and rejects the merge. Its retry misses and
+       allocates a new MSHR once the failed one retires
    * - Partial write followed by another access to the line
      - S0 issues nothing to the set of a marked partial write between S1 and
        S5. No slot whose S3 falls in the cycle of that S6 write uses its bank
@@ -184,15 +191,18 @@ Reject and retry
 
 A rejected port request rewinds its input queue, and the younger slots of that
 queue in S0 and S1 are squashed, so the order of requests from one port is
-kept. The queue then issues nothing until a wake-up: an MSHR installs or serves
-a target, or an eviction entry retires. A wake-up in the cycle of the reject
-or the one before it counts, so none is missed. Port requests reserve no MSHR
-or eviction entry at issue, which keeps hits flowing while the pools are
-empty. Instead, the first request rejected for want of an MSHR or an eviction
-entry becomes the holder, and other queues may take an entry only while more
-than one is free. The holder keeps its claim until it passes S2, so it makes
-progress whatever the other queues do. A rejected replay waits for the next
-wake-up in the same way.
+kept. After a reject on a line hazard the queue issues nothing until a
+wake-up: an MSHR installs or serves a target, or an eviction entry retires. A
+wake-up in the cycle of the reject or the one before it counts, so none is
+missed. Port requests reserve no MSHR or eviction entry at issue, which keeps
+hits flowing while the pools are empty. Instead, the first request rejected
+for want of an MSHR or an eviction entry becomes the holder, and other queues
+may take an entry only while more than one is free. The holder keeps its claim
+until it passes S2, so it makes progress whatever the other queues do. A queue
+rejected for want of an MSHR or an eviction entry is held at S0 until that
+pool has an entry it may take, judged by the same free counts and holder
+claim as S2, so its retries do not spend slots that hits of other queues could
+use. A rejected replay waits for the next wake-up.
 
 Port promises
 -------------

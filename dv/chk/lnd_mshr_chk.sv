@@ -11,6 +11,8 @@ module lnd_mshr_chk
     input logic          [      NumMshrs-1:0] entry_open,
     input logic          [      NumMshrs-1:0] entry_install_req,
     input logic          [      NumMshrs-1:0] entry_replay_req,
+    input mshr_target_t  [      NumMshrs-1:0] entry_head,
+    input logic          [      NumMshrs-1:0] entry_last,
     input logic          [      NumMshrs-1:0] lookup_hit,
     input logic          [MshrCountWidth-1:0] free_count,
     input logic                               op_valid_s2,
@@ -62,8 +64,8 @@ module lnd_mshr_chk
       (op_valid_s2 && (op_s2.op == MshrOpMerge)) |-> entry_open[op_s2.idx])
   else $error("lnd_mshr: merge into an MSHR that issued its install");
   assert property (@(posedge clk) disable iff (!rst_n)
-      (op_valid_s2 && (op_s2.op inside {MshrOpInstalled, MshrOpPop, MshrOpRearm, MshrOpRetry})) |->
-      entry_valid[op_s2.idx])
+      (op_valid_s2 && (op_s2.op inside {MshrOpInstalled, MshrOpInstallAck, MshrOpPop, MshrOpRearm,
+                                        MshrOpRetry})) |-> entry_valid[op_s2.idx])
   else $error("lnd_mshr: update of a free MSHR");
 
   // Offered slots stay offerable until taken
@@ -71,6 +73,11 @@ module lnd_mshr_chk
   else $error("lnd_mshr: install offered for an MSHR not ready");
   assert property (@(posedge clk) disable iff (!rst_n) replay_valid |-> entry_replay_req[replay.idx])
   else $error("lnd_mshr: replay offered for an MSHR not replaying");
+
+  // A held replay offer still names the head target, and the last one only when it is
+  assert property (@(posedge clk) disable iff (!rst_n) replay_valid |->
+      ((replay.target == entry_head[replay.idx]) && (replay.last == entry_last[replay.idx])))
+  else $error("lnd_mshr: replay offer out of step with its target list");
 
   // Fill read handshake
   assert property (@(posedge clk) disable iff (!rst_n) (ar_valid && !ar_ready) |=>

@@ -7,40 +7,46 @@ module lnd_tag_pipe_chk
     parameter int RspQueueDepth = 16,
     parameter int CreditWidth   = 6
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       clear_done,
-    input logic                                       issue_s0,
-    input logic       [NumPorts-1:0]                  req_valid,
-    input logic       [NumPorts-1:0]                  req_issue,
-    input logic       [NumPorts-1:0]                  req_commit,
-    input logic       [NumPorts-1:0]                  req_rewind,
-    input logic       [NumPorts-1:0][CreditWidth-1:0] credit,
-    input logic                                       valid_s1,
-    input set_idx_t                                   set_s1,
-    input logic                                       kind_install_s1,
-    input way_mask_t                                  hit_s1,
-    input logic                                       valid_s2,
-    input set_idx_t                                   set_s2,
-    input slot_t                                      slot_s2,
-    input set_state_t                                 state_s2,
-    input logic                                       hit_s2,
-    input way_idx_t                                   hit_way_s2,
-    input logic                                       victim_dirty_s2,
-    input way_idx_t                                   victim_way_s2,
-    input logic                                       op_valid_s2,
-    input mshr_op_t                                   op_s2,
-    input logic                                       evict_alloc_valid_s2,
-    input logic                                       da_req_valid_s3,
-    input da_req_t                                    da_req_s3,
-    input logic                                       da_wr_valid_s6,
-    input da_req_t                                    da_wr_s6,
-    input logic       [         2:0]                  rmw_late_valid,
-    input set_idx_t   [         2:0]                  rmw_late_set,
-    input logic                                       rsp_first_valid_s6,
-    input port_idx_t                                  rsp_first_port_s6,
-    input logic                                       rsp_second_valid,
-    input port_idx_t                                  rsp_second_port
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              clear_done,
+    input logic                                              issue_s0,
+    input logic       [       NumPorts-1:0]                  req_valid,
+    input logic       [       NumPorts-1:0]                  req_issue,
+    input logic       [       NumPorts-1:0]                  req_commit,
+    input logic       [       NumPorts-1:0]                  req_rewind,
+    input logic       [       NumPorts-1:0]                  wait_mshr,
+    input logic       [       NumPorts-1:0]                  wait_evict,
+    input logic                                              holder_valid,
+    input port_idx_t                                         holder_port,
+    input logic       [ MshrCountWidth-1:0]                  mshr_free_count,
+    input logic       [EvictCountWidth-1:0]                  evict_free_count,
+    input logic       [       NumPorts-1:0][CreditWidth-1:0] credit,
+    input logic                                              valid_s1,
+    input set_idx_t                                          set_s1,
+    input logic                                              kind_install_s1,
+    input way_mask_t                                         hit_s1,
+    input logic                                              valid_s2,
+    input set_idx_t                                          set_s2,
+    input slot_t                                             slot_s2,
+    input set_state_t                                        state_s2,
+    input logic                                              hit_s2,
+    input way_idx_t                                          hit_way_s2,
+    input logic                                              victim_dirty_s2,
+    input way_idx_t                                          victim_way_s2,
+    input logic                                              op_valid_s2,
+    input mshr_op_t                                          op_s2,
+    input logic                                              evict_alloc_valid_s2,
+    input logic                                              da_req_valid_s3,
+    input da_req_t                                           da_req_s3,
+    input logic                                              da_wr_valid_s6,
+    input da_req_t                                           da_wr_s6,
+    input logic       [                2:0]                  rmw_late_valid,
+    input set_idx_t   [                2:0]                  rmw_late_set,
+    input logic                                              rsp_first_valid_s6,
+    input port_idx_t                                         rsp_first_port_s6,
+    input logic                                              rsp_second_valid,
+    input port_idx_t                                         rsp_second_port
 );
 
   logic alloc_s2;
@@ -63,6 +69,14 @@ module lnd_tag_pipe_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         credit[port] <= CreditWidth'(RspQueueDepth))
     else $error("lnd_tag_pipe: response credits of port %0d out of range", port);
+
+    // A queue rejected for want of a pool retries only once the pool has an entry for it
+    assert property (@(posedge clk) disable iff (!rst_n) (req_issue[port] && wait_mshr[port]) |->
+        (mshr_free_count > MshrCountWidth'(holder_valid && (holder_port != port_idx_t'(port)))))
+    else $error("lnd_tag_pipe: queue %0d retried with no MSHR it may take", port);
+    assert property (@(posedge clk) disable iff (!rst_n) (req_issue[port] && wait_evict[port]) |->
+        (evict_free_count > EvictCountWidth'(holder_valid && (holder_port != port_idx_t'(port)))))
+    else $error("lnd_tag_pipe: queue %0d retried with no eviction entry it may take", port);
   end
 
   // Same-set slots are two cycles apart

@@ -9,6 +9,7 @@ module lnd_mshr
     // lookup at S1
     input  line_addr_t                         tag_mshr_lookup_addr_s1,
     output mshr_match_t                        mshr_tag_match_s1,
+    output logic          [      NumMshrs-1:0] mshr_tag_open,
     // free entries
     output logic          [MshrCountWidth-1:0] mshr_tag_free_count,
     output mshr_idx_t                          mshr_tag_free_idx,
@@ -21,6 +22,8 @@ module lnd_mshr
     input  mshr_idx_t                          tag_mshr_read_idx_s2,
     output line_data_t                         mshr_tag_read_data_s2,
     output logic                               mshr_tag_read_dirty_s2,
+    output mshr_target_t                       mshr_tag_read_head_s2,
+    output logic                               mshr_tag_read_last_s2,
     // install and replay slots
     output logic                               mshr_tag_install_valid,
     output mshr_install_t                      mshr_tag_install,
@@ -183,6 +186,8 @@ module lnd_mshr
     mshr_tag_match_s1.full = |(lookup_hit & entry_full);
   end
 
+  assign mshr_tag_open = entry_open;
+
   // Find the lowest free entry
   always_comb begin
     mshr_tag_free_idx = '0;
@@ -195,7 +200,8 @@ module lnd_mshr
 
   // Count free entries
   assign alloc_s2 = tag_mshr_op_valid_s2 && (tag_mshr_op_s2.op == MshrOpAlloc);
-  assign retire_s2 = tag_mshr_op_valid_s2 && (tag_mshr_op_s2.op == MshrOpPop) &&
+  assign retire_s2 = tag_mshr_op_valid_s2 &&
+      ((tag_mshr_op_s2.op == MshrOpPop) || (tag_mshr_op_s2.op == MshrOpInstallAck)) &&
       entry_last[tag_mshr_op_s2.idx];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,6 +217,8 @@ module lnd_mshr
   // Read a line buffer at S2
   assign mshr_tag_read_data_s2 = entry_data[tag_mshr_read_idx_s2];
   assign mshr_tag_read_dirty_s2 = entry_dirty[tag_mshr_read_idx_s2];
+  assign mshr_tag_read_head_s2 = entry_head[tag_mshr_read_idx_s2];
+  assign mshr_tag_read_last_s2 = entry_last[tag_mshr_read_idx_s2];
 
   // Offer one install, held until the pipeline takes it
   assign install_load = !install_valid_q || tag_mshr_install_take_s0;

@@ -84,6 +84,7 @@ module lnd_mshr_entry
   logic                             op_alloc;
   logic                             op_merge;
   logic                             op_installed;
+  logic                             op_install_ack;
   logic                             op_pop;
   logic                             op_rearm;
   logic                             op_retry;
@@ -96,12 +97,14 @@ module lnd_mshr_entry
   mshr_phase_e                      fetch_phase;
 
   // Decode the S2 update
-  assign op_alloc     = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpAlloc);
-  assign op_merge     = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpMerge);
-  assign op_installed = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpInstalled);
-  assign op_pop       = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpPop);
-  assign op_rearm     = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpRearm);
-  assign op_retry     = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpRetry);
+  assign op_alloc = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpAlloc);
+  assign op_merge = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpMerge);
+  assign op_install_ack = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpInstallAck);
+  assign op_installed = (tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpInstalled)) ||
+      op_install_ack;
+  assign op_pop = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpPop);
+  assign op_rearm = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpRearm);
+  assign op_retry = tag_entry_op_valid_s2 && (tag_entry_op_s2.op == MshrOpRetry);
 
   // Choose the phase a new or re-armed fill starts in
   always_comb begin
@@ -145,7 +148,7 @@ module lnd_mshr_entry
     if (op_alloc || op_rearm) begin
       phase_d = fetch_phase;
     end else if (op_installed) begin
-      phase_d = MshrReplay;
+      phase_d = (op_install_ack && (count_q == target_count_t'(1))) ? MshrFree : MshrReplay;
     end else if (op_pop && (count_q == target_count_t'(1))) begin
       phase_d = MshrFree;
     end else if (tag_entry_install_take_s0) begin
@@ -239,7 +242,7 @@ module lnd_mshr_entry
   // Queue the targets
   assign tail = head_q + target_idx_t'(count_q);
   assign push_target = op_alloc || op_merge;
-  assign pop_target = op_pop;
+  assign pop_target = op_pop || op_install_ack;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

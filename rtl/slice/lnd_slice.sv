@@ -64,6 +64,7 @@ module lnd_slice
   // Tag pipeline and MSHRs
   line_addr_t tag_mshr_lookup_addr_s1;
   mshr_match_t mshr_tag_match_s1;
+  logic [NumMshrs-1:0] mshr_tag_open;
   logic [MshrCountWidth-1:0] mshr_tag_free_count;
   mshr_idx_t mshr_tag_free_idx;
   logic tag_mshr_op_valid_s2;
@@ -73,6 +74,8 @@ module lnd_slice
   mshr_idx_t tag_mshr_read_idx_s2;
   line_data_t mshr_tag_read_data_s2;
   logic mshr_tag_read_dirty_s2;
+  mshr_target_t mshr_tag_read_head_s2;
+  logic mshr_tag_read_last_s2;
   logic mshr_tag_install_valid;
   mshr_install_t mshr_tag_install;
   logic tag_mshr_install_take_s0;
@@ -150,6 +153,7 @@ module lnd_slice
       .tag_ctrl_clear_done(slice_ctrl_clear_done),
       .tag_mshr_lookup_addr_s1(tag_mshr_lookup_addr_s1),
       .mshr_tag_match_s1(mshr_tag_match_s1),
+      .mshr_tag_open(mshr_tag_open),
       .mshr_tag_free_count(mshr_tag_free_count),
       .mshr_tag_free_idx(mshr_tag_free_idx),
       .tag_mshr_op_valid_s2(tag_mshr_op_valid_s2),
@@ -159,6 +163,8 @@ module lnd_slice
       .tag_mshr_read_idx_s2(tag_mshr_read_idx_s2),
       .mshr_tag_read_data_s2(mshr_tag_read_data_s2),
       .mshr_tag_read_dirty_s2(mshr_tag_read_dirty_s2),
+      .mshr_tag_read_head_s2(mshr_tag_read_head_s2),
+      .mshr_tag_read_last_s2(mshr_tag_read_last_s2),
       .mshr_tag_install_valid(mshr_tag_install_valid),
       .mshr_tag_install(mshr_tag_install),
       .tag_mshr_install_take_s0(tag_mshr_install_take_s0),
@@ -192,6 +198,7 @@ module lnd_slice
       .rst_n(rst_n),
       .tag_mshr_lookup_addr_s1(tag_mshr_lookup_addr_s1),
       .mshr_tag_match_s1(mshr_tag_match_s1),
+      .mshr_tag_open(mshr_tag_open),
       .mshr_tag_free_count(mshr_tag_free_count),
       .mshr_tag_free_idx(mshr_tag_free_idx),
       .tag_mshr_op_valid_s2(tag_mshr_op_valid_s2),
@@ -201,6 +208,8 @@ module lnd_slice
       .tag_mshr_read_idx_s2(tag_mshr_read_idx_s2),
       .mshr_tag_read_data_s2(mshr_tag_read_data_s2),
       .mshr_tag_read_dirty_s2(mshr_tag_read_dirty_s2),
+      .mshr_tag_read_head_s2(mshr_tag_read_head_s2),
+      .mshr_tag_read_last_s2(mshr_tag_read_last_s2),
       .mshr_tag_install_valid(mshr_tag_install_valid),
       .mshr_tag_install(mshr_tag_install),
       .tag_mshr_install_take_s0(tag_mshr_install_take_s0),

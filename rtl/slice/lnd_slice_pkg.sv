@@ -106,13 +106,14 @@ package lnd_slice_pkg;
 
   // MSHR update decided at S2
   typedef enum logic [2:0] {
-    MshrOpNone      = 3'd0,
-    MshrOpAlloc     = 3'd1,
-    MshrOpMerge     = 3'd2,
-    MshrOpInstalled = 3'd3,
-    MshrOpPop       = 3'd4,
-    MshrOpRearm     = 3'd5,
-    MshrOpRetry     = 3'd6
+    MshrOpNone       = 3'd0,
+    MshrOpAlloc      = 3'd1,
+    MshrOpMerge      = 3'd2,
+    MshrOpInstalled  = 3'd3,
+    MshrOpPop        = 3'd4,
+    MshrOpRearm      = 3'd5,
+    MshrOpRetry      = 3'd6,
+    MshrOpInstallAck = 3'd7
   } mshr_op_e;
 
   typedef enum logic [1:0] {

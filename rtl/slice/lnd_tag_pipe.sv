@@ -27,6 +27,7 @@ module lnd_tag_pipe
     // MSHRs
     output line_addr_t                          tag_mshr_lookup_addr_s1,
     input  mshr_match_t                         mshr_tag_match_s1,
+    input  logic          [       NumMshrs-1:0] mshr_tag_open,
     input  logic          [ MshrCountWidth-1:0] mshr_tag_free_count,
     input  mshr_idx_t                           mshr_tag_free_idx,
     output logic                                tag_mshr_op_valid_s2,
@@ -36,6 +37,8 @@ module lnd_tag_pipe
     output mshr_idx_t                           tag_mshr_read_idx_s2,
     input  line_data_t                          mshr_tag_read_data_s2,
     input  logic                                mshr_tag_read_dirty_s2,
+    input  mshr_target_t                        mshr_tag_read_head_s2,
+    input  logic                                mshr_tag_read_last_s2,
     input  logic                                mshr_tag_install_valid,
     input  mshr_install_t                       mshr_tag_install,
     output logic                                tag_mshr_install_take_s0,
@@ -115,6 +118,9 @@ module lnd_tag_pipe
   slot_data_t                    slot_data_s0;
   ram_addr_t                     set_s0;
   logic         [  NumPorts-1:0] blocked_q;
+  logic         [  NumPorts-1:0] wait_mshr_q;
+  logic         [  NumPorts-1:0] wait_evict_q;
+  logic         [  NumPorts-1:0] pool_ready;
   logic                          wake_q;
   logic                          wake_s2;
 
@@ -158,6 +164,7 @@ module lnd_tag_pipe
   logic                          hit_s2_q;
   way_idx_t                      hit_way_s2_q;
   mshr_match_t                   mshr_match_s2_q;
+  mshr_match_t                   mshr_match_s2;
   evict_match_t                  evict_match_s2_q;
   logic                          victim_found_s2_q;
   way_idx_t                      victim_way_s2_q;
@@ -174,6 +181,8 @@ module lnd_tag_pipe
   logic                          accept_s2;
   logic                          reject_s2;
   logic                          pool_reject_s2;
+  logic                          mshr_short_s2;
+  logic                          evict_short_s2;
   logic                          responds_s2;
   logic                          state_we_s2;
   set_state_t                    state_new_s2;
@@ -227,7 +236,8 @@ module lnd_tag_pipe
     src_halves_s0[SrcReplay] = mshr_tag_replay.target.halves;
 
     for (int port = 0; port < NumPorts; port++) begin
-      src_valid_s0[SrcPort+port] = xbar_slice_req_valid[port] && !blocked_q[port];
+      src_valid_s0[SrcPort+port] = xbar_slice_req_valid[port] && !blocked_q[port] &&
+          pool_ready[port];
       src_set_s0[SrcPort+port] = set_idx(xbar_slice_req[port].hdr.line_addr);
       src_rsp_s0[SrcPort+port] = !xbar_slice_req[port].hdr.write;
       src_port_s0[SrcPort+port] = port_idx_t'(port);
@@ -442,6 +452,13 @@ module lnd_tag_pipe
     end
   end
 
+  // Check again that the MSHR takes merges, because a failed fill sends it to
+  // Replay without an install in the cycle after the S1 lookup
+  always_comb begin
+    mshr_match_s2 = mshr_match_s2_q;
+    mshr_match_s2.open = mshr_match_s2_q.open && mshr_tag_open[mshr_match_s2_q.idx];
+  end
+
   // Classify the S2 slot
   assign set_s2 = set_idx(slot_s2_q.hdr.line_addr);
   assign is_port_s2 = valid_s2_q && (slot_s2_q.kind == SlotPort);
@@ -463,7 +480,7 @@ module lnd_tag_pipe
       .state_s2(state_s2_q),
       .hit_s2(hit_s2_q),
       .hit_way_s2(hit_way_s2_q),
-      .mshr_match_s2(mshr_match_s2_q),
+      .mshr_match_s2(mshr_match_s2),
       .evict_match_s2(evict_match_s2_q),
       .victim_found_s2(victim_found_s2_q),
       .victim_way_s2(victim_way_s2_q),
@@ -475,6 +492,8 @@ module lnd_tag_pipe
       .mshr_tag_free_count(mshr_tag_free_count),
       .mshr_tag_free_idx(mshr_tag_free_idx),
       .mshr_tag_read_dirty_s2(mshr_tag_read_dirty_s2),
+      .mshr_tag_read_head_s2(mshr_tag_read_head_s2),
+      .mshr_tag_read_last_s2(mshr_tag_read_last_s2),
       .mshr_tag_install_valid(mshr_tag_install_valid),
       .mshr_tag_install_idx(mshr_tag_install.idx),
       .evict_tag_free_count(evict_tag_free_count),
@@ -483,6 +502,8 @@ module lnd_tag_pipe
       .evict_tag_retire_idx(evict_tag_retire_idx),
       .accept_s2(accept_s2),
       .pool_reject_s2(pool_reject_s2),
+      .mshr_short_s2(mshr_short_s2),
+      .evict_short_s2(evict_short_s2),
       .responds_s2(responds_s2),
       .pop_s2(pop_s2),
       .installed_s2(installed_s2),
@@ -518,7 +539,8 @@ module lnd_tag_pipe
     end
   end
 
-  // Wake rejected queues when an MSHR, a target or an eviction entry frees up
+  // Wake queues rejected on a line hazard when an MSHR, a target or an eviction
+  // entry frees up
   assign wake_s2 = (valid_s2_q && (pop_s2 || installed_s2)) || evict_tag_retire_valid;
   assign tag_mshr_wake = wake_s2;
 
@@ -530,11 +552,40 @@ module lnd_tag_pipe
       wake_q <= wake_s2;
       for (int port = 0; port < NumPorts; port++) begin
         if (slice_xbar_req_rewind[port]) begin
-          blocked_q[port] <= !(wake_s2 || wake_q);
+          blocked_q[port] <= !pool_reject_s2 && !(wake_s2 || wake_q);
         end else if (wake_s2) begin
           blocked_q[port] <= 1'b0;
         end
       end
+    end
+  end
+
+  // Hold a queue rejected for want of an MSHR or an eviction entry until the
+  // pool has one it may take, so its retries do not spend the slots of others
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_mshr_q  <= '0;
+      wait_evict_q <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (slice_xbar_req_rewind[port]) begin
+          wait_mshr_q[port]  <= mshr_short_s2;
+          wait_evict_q[port] <= evict_short_s2;
+        end else if (slice_xbar_req_issue[port]) begin
+          wait_mshr_q[port]  <= 1'b0;
+          wait_evict_q[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      logic held_back;
+      held_back = holder_valid_q && (holder_port_q != port_idx_t'(port));
+      pool_ready[port] =
+          (!wait_mshr_q[port] || (mshr_tag_free_count > MshrCountWidth'(held_back))) &&
+          (!wait_evict_q[port] || (evict_tag_free_count > EvictCountWidth'(held_back)));
     end
   end
 

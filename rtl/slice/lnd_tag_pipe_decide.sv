@@ -32,6 +32,11 @@ module lnd_tag_pipe_decide
     input logic [MshrCountWidth-1:0] mshr_tag_free_count,
     input mshr_idx_t mshr_tag_free_idx,
     input logic mshr_tag_read_dirty_s2,
+    // An install acknowledges only a write target, which needs no halves
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mshr_target_t mshr_tag_read_head_s2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic mshr_tag_read_last_s2,
     input logic mshr_tag_install_valid,
     input mshr_idx_t mshr_tag_install_idx,
     input logic [EvictCountWidth-1:0] evict_tag_free_count,
@@ -41,6 +46,8 @@ module lnd_tag_pipe_decide
     // decision
     output logic accept_s2,
     output logic pool_reject_s2,
+    output logic mshr_short_s2,
+    output logic evict_short_s2,
     output logic responds_s2,
     output logic pop_s2,
     output logic installed_s2,
@@ -90,6 +97,8 @@ module lnd_tag_pipe_decide
 
     accept_s2 = 1'b0;
     pool_reject_s2 = 1'b0;
+    mshr_short_s2 = 1'b0;
+    evict_short_s2 = 1'b0;
     hazard = 1'b0;
     needs_mshr = 1'b0;
     needs_evict = 1'b0;
@@ -137,6 +146,17 @@ module lnd_tag_pipe_decide
       data_op_s2.da_write = 1'b1;
       data_op_s2.way = slot_s2.way;
       data_op_s2.gran = '1;
+
+      // Acknowledge a head write target
+      if (mshr_tag_read_head_s2.write) begin
+        tag_mshr_op_s2.op = MshrOpInstallAck;
+        data_op_s2.wack = 1'b1;
+        data_op_s2.port = mshr_tag_read_head_s2.port;
+        data_op_s2.tag = mshr_tag_read_head_s2.tag;
+        if (mshr_tag_read_last_s2) begin
+          state_new_s2.reserved[slot_s2.way] = 1'b0;
+        end
+      end
     end else if (is_replay_s2) begin
       tag_mshr_op_valid_s2 = 1'b1;
       tag_mshr_op_s2.idx   = slot_s2.mshr;
@@ -253,8 +273,9 @@ module lnd_tag_pipe_decide
           end
         end
       end
-      pool_reject_s2 = !accept_s2 && !hazard &&
-          ((needs_mshr && !mshr_avail_s2) || (needs_evict && !evict_avail_s2));
+      mshr_short_s2  = !accept_s2 && !hazard && needs_mshr && !mshr_avail_s2;
+      evict_short_s2 = !accept_s2 && !hazard && needs_evict && !evict_avail_s2;
+      pool_reject_s2 = mshr_short_s2 || evict_short_s2;
     end
   end
 
