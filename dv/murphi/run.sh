@@ -1,0 +1,115 @@
+#!/bin/sh
+# Protocol model runs
+
+set -u
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+out=${MODEL_BUILD_DIR:-$root/build/murphi}
+threads=${MODEL_THREADS:-0}
+only=${MODEL_ONLY:-*}
+cc=${CC:-cc}
+failed=0
+passed=0
+
+if ! command -v rumur >/dev/null 2>&1; then
+  echo "FAIL: rumur not found (Debian package rumur)"
+  exit 1
+fi
+mkdir -p "$out" || exit 1
+
+# Build and run one model. A switch set to false must produce the expected error.
+run() {
+  name=$1
+  model=$2
+  switch=$3
+  expect=$4
+  case $name in
+    $only) ;;
+    *) return ;;
+  esac
+
+  if [ "$switch" = "-" ]; then
+    cp "$here/$model.m" "$out/$name.m"
+  else
+    if ! grep -q "^  $switch : true;" "$here/$model.m"; then
+      echo "FAIL $name: switch $switch not in $model.m"
+      failed=$((failed + 1))
+      return
+    fi
+    sed "s/^  $switch : true;/  $switch : false;/" "$here/$model.m" > "$out/$name.m"
+  fi
+
+  printf '%-34s ' "$name"
+  if ! rumur --quiet --deadlock-detection stuck --threads "$threads" \
+       --output "$out/$name.c" "$out/$name.m" > "$out/$name.gen.log" 2>&1; then
+    echo "FAIL (rumur, see $out/$name.gen.log)"
+    failed=$((failed + 1))
+    return
+  fi
+  if ! $cc -std=gnu11 -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread \
+       > "$out/$name.cc.log" 2>&1; then
+    echo "FAIL (compile, see $out/$name.cc.log)"
+    failed=$((failed + 1))
+    return
+  fi
+
+  start=$(date +%s)
+  "$out/$name" > "$out/$name.log" 2>&1
+  status=$?
+  secs=$(( $(date +%s) - start ))
+  states=$(grep -a -o '[0-9]* states, [0-9]* rules fired' "$out/$name.log" | tail -n 1 | cut -d' ' -f1)
+  states=${states:-?}
+
+  if [ "$expect" = "-" ]; then
+    if [ $status -eq 0 ] && grep -a -q 'No error found' "$out/$name.log"; then
+      echo "PASS  $states states, ${secs} s"
+      passed=$((passed + 1))
+    else
+      echo "FAIL  $states states, ${secs} s"
+      grep -a -A2 'error trace for' "$out/$name.log" | sed -n 3p
+      failed=$((failed + 1))
+    fi
+  else
+    if [ $status -ne 0 ] && grep -a -q "$expect" "$out/$name.log"; then
+      echo "PASS  counterexample found, $states states, ${secs} s"
+      passed=$((passed + 1))
+      grep -a -E '^Rule ' "$out/$name.log" | sed -e 's/^Rule /    /' -e 's/ fired\.$//'
+      grep -a -A2 'error trace for' "$out/$name.log" | sed -n 3p \
+        | sed -e 's/^[[:space:]]*/    -> /' -e 's/[^ ]*[.]m:[0-9.-]*: //'
+    else
+      echo "FAIL  expected counterexample \"$expect\" not found"
+      failed=$((failed + 1))
+    fi
+  fi
+}
+
+# Violation classes; with several threads the first trace found can differ
+ownership='one MSHR per line\|one line per way\|reserved way has exactly one MSHR\|fetching MSHR holds an empty way'
+data='latest ordered write\|holds the latest write\|clean line matches memory\|uncached line is in the line buffer or in memory'
+
+# Full models
+run msg lnd_msg - -
+run pipe lnd_pipe - -
+
+# Each rule switched off
+run msg_no_victim_guard lnd_msg FIX_VICTIM_GUARD "livelock"
+run msg_no_replay_block lnd_msg FIX_REPLAY_BLOCK "same-ID reads observe a write in reverse"
+run msg_no_rearm lnd_msg FIX_REARM "deadlock"
+run msg_no_aw_order lnd_msg FIX_AW_ORDER "$data"
+run msg_no_b_order lnd_msg FIX_B_ORDER "$data"
+run pipe_no_set_gap lnd_pipe FIX_SET_GAP "$ownership"
+run pipe_no_forward lnd_pipe FIX_FORWARD "$ownership"
+run pipe_no_install_reject lnd_pipe FIX_INSTALL_REJECT "$data"
+run pipe_no_retire_forward lnd_pipe FIX_RETIRE_FORWARD "used after it retired"
+run pipe_no_victim_guard lnd_pipe FIX_VICTIM_GUARD "livelock"
+run pipe_no_replay_block lnd_pipe FIX_REPLAY_BLOCK "same-ID reads observe a write in reverse"
+run pipe_no_late_reserve lnd_pipe FIX_LATE_RESERVE "hit held back"
+run pipe_no_wake_window lnd_pipe FIX_WAKE_WINDOW "deadlock"
+
+echo "$passed passed, $failed failed"
+if [ $failed -ne 0 ]; then
+  echo "FAIL"
+  exit 1
+fi
+echo "PASS"
