@@ -282,6 +282,20 @@ its last R beat, where a write becomes current at some instant between its
 AW handshake and its B, and the sequence of values that one ID's reads
 observe never goes back.
 
+The Murphi models of the slice protocol (see :doc:`protocol_model`) fixed
+the points below, which you can observe at the ports.
+
+- A read line request is ordered when it is answered: at a hit, at the replay
+  of a read that waited in an MSHR, or at the fill of a non-allocating MSHR.
+  A read that misses can therefore return a write whose AW handshake came
+  after the read's AR handshake.
+- A write that merges into an MSHR is ordered at the merge, and its B waits
+  for the install.
+- Requests from one port to one slice are applied in the order the port sent
+  them, whatever their IDs.
+- A line that is neither cached nor held by an MSHR reads as DRAM with every
+  write-back of the line still in the eviction buffer applied, oldest first.
+
 Consume-once reads
 ------------------
 
