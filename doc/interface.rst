@@ -238,7 +238,8 @@ A line write counts as ordered at these points:
    * - Write hit
      - It passes the slice's tag pipeline and updates the line
    * - Write miss in a partition with a non-empty mask
-     - Its MSHR installs the line, with the write merged
+     - It is merged into the line buffer of the line's MSHR. Its line ack
+       follows when the MSHR installs the line
    * - Full-line write with the stash bit
      - It allocates the line (hit or miss), without a DRAM read
    * - Write miss in a partition with an empty mask
@@ -289,8 +290,6 @@ the points below, which you can observe at the ports.
   of a read that waited in an MSHR, or at the fill of a non-allocating MSHR.
   A read that misses can therefore return a write whose AW handshake came
   after the read's AR handshake.
-- A write that merges into an MSHR is ordered at the merge, and its B waits
-  for the install.
 - Requests from one port to one slice are applied in the order the port sent
   them, whatever their IDs.
 - A line that is neither cached nor held by an MSHR reads as DRAM with every
