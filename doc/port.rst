@@ -162,7 +162,9 @@ cycle ahead and held until it starts, which keeps the 64-way choice off the
 RAM read port. A line whose first half arrives while no pick is held starts
 from the response link. The sequencer then sends the entry's beats one per
 cycle, each as soon as its half is in, and does not start another entry
-until the last one. Beats of different IDs therefore interleave only at line
+until the last one. When R is not held back, a line whose first half is
+already in the RAM is sent in the cycle after the last beat of the line
+before it. Beats of different IDs therefore interleave only at line
 boundaries, and one burst's lines leave in order. A beat whose half is in the
 RAM is read from it and reaches the R buffer one cycle later. A beat whose
 half arrives in the same cycle goes from the response link straight into the
@@ -288,26 +290,12 @@ BRESP), and that nothing is left over at the end.
    * - Phase 3
      - No backpressure and no responder delay, with ``ctrl_port_enable``
        dropped for 40 cycles in mid-traffic
+   * - Back to back
+     - A 64-beat read of one line, then a one-beat read of another ID issued
+       0 to 7 cycles after its first R beat. The short line must leave in the
+       cycle after the long line's last beat
 
-.. list-table:: Results with Verilator 5.052
-   :header-rows: 1
-
-   * - Seed
-     - Checks passed
-     - Failed
-     - Reads, writes completed
-   * - 1
-     - 744,117
-     - 0
-     - 8,996, 8,997
-   * - 2
-     - 756,914
-     - 0
-     - 8,994, 8,993
-   * - 3
-     - 751,232
-     - 0
-     - 8,992, 8,995
+``make test`` runs seeds 1, 2 and 3 under both simulators.
 
 Each seed runs in a few seconds under either simulator and passes under
 both. The simulator gives other counts for the same seed, because its random

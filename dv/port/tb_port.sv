@@ -31,9 +31,13 @@ module tb_port;
     bit expect_error;
     int tag;
     longint lines[$];
+    longint first_r_cycle;
+    longint last_r_cycle;
 
     function new();
       tag = -1;
+      first_r_cycle = -1;
+      last_r_cycle = -1;
     endfunction
   endclass
 
@@ -717,6 +721,7 @@ module tb_port;
         r_prev_valid = 1'b1;
         r_prev_id = s_axi_rid;
         r_prev_seg_end = seg_end_after(t, i);
+        if (i == 0) t.first_r_cycle = cycle;
 
         // Response, last flag and data lanes
         err = read_error(a >> 6, int'((a >> 5) & 1));
@@ -741,6 +746,7 @@ module tb_port;
         end
         t.beats_done++;
         if (i == int'(t.len)) begin
+          t.last_r_cycle = cycle;
           void'(rd_out[s_axi_rid].pop_front());
           unlock_lines(t);
           reads_out--;
@@ -1060,6 +1066,72 @@ module tb_port;
           ));
   endtask
 
+  // Single-line INCR read for a directed step
+  function automatic Txn directed_read(int num, logic [7:0] id, logic [39:0] addr, logic [7:0] len,
+                                       logic [2:0] size);
+    Txn t;
+    t = new;
+    t.write = 1'b0;
+    t.num = num;
+    t.id = id;
+    t.addr = addr;
+    t.len = len;
+    t.size = size;
+    t.burst = BurstIncr;
+    t.user = 5'd0;
+    t.lock = 1'b0;
+    collect_lines(t);
+    return t;
+  endfunction
+
+  // Every read line request answered and its beats handed to the port
+  function automatic bit reads_answered();
+    if (directed_rd_q.size() != 0 || ar_cur != null || exp_rd_segs.size() != 0) return 1'b0;
+    for (int s = 0; s < NumSlices; s++) begin
+      if (slice_q[s].size() != 0 || rsp_q[s].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A line whose data waits in the ROB while another line is on R must follow that line's last
+  // beat in the next cycle when R is not held back. The long line is 64 one-byte beats, so the
+  // short line of another ID is answered well before the long one ends; the delay moves its
+  // arrival against the long line's beats.
+  task automatic back_to_back(int delay);
+    Txn long_read;
+    Txn short_read;
+    longint start;
+    long_read =
+        directed_read(810000 + 2 * delay, 8'h31, window_base[2] + 40'(delay * 128), 8'd63, 3'd0);
+    short_read = directed_read(810001 + 2 * delay, 8'h32, window_base[2] + 40'(delay * 128 + 64),
+                               8'd0, 3'd5);
+    start = cycle;
+    directed_rd_q.push_back(long_read);
+    while (long_read.beats_done == 0 && cycle - start < longint'(StallLimit)) begin
+      @(posedge clk);
+    end
+    repeat (delay) @(posedge clk);
+    directed_rd_q.push_back(short_read);
+    while (!reads_answered() && cycle - start < longint'(StallLimit)) begin
+      @(posedge clk);
+    end
+    check(long_read.beats_done + 8 <= int'(long_read.len), $sformatf(
+          "back to back, delay %0d: short line answered only at beat %0d of the long line",
+          delay,
+          long_read.beats_done
+          ));
+    drain("back to back");
+    $display("[%0d] back to back, delay %0d: long line ended on R in cycle %0d, next line in %0d",
+             cycle, delay, long_read.last_r_cycle, short_read.first_r_cycle);
+    check(long_read.last_r_cycle >= 0 && short_read.first_r_cycle == long_read.last_r_cycle + 1,
+          $sformatf(
+          "back to back, delay %0d: line waiting in the ROB sent in cycle %0d, expected %0d",
+          delay,
+          short_read.first_r_cycle,
+          long_read.last_r_cycle + 1
+          ));
+  endtask
+
   // Test sequence
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1137,6 +1209,11 @@ module tb_port;
     req_ready_pct = 100;
     max_delay = 0;
     run_traffic("phase 3", 0, TxnsPerPhase, 1'b0);
+
+    // Lines waiting in the ROB follow the line on R without a gap
+    for (int delay = 0; delay < 8; delay++) begin
+      back_to_back(delay);
+    end
 
     // Coverage of the full states
     $display(
