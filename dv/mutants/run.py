@@ -18,6 +18,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 
 
 def load(path):
@@ -82,6 +83,7 @@ def main():
         wanted = set(args.units.split(","))
         rows = [r for r in rows if r["unit"] in wanted]
     waived = {r["id"]: r["reason"] for r in load(WAIVED)} if WAIVED.exists() else {}
+    equivalent = {r["id"]: r["proof"] for r in load(EQUIVALENT)} if EQUIVALENT.exists() else {}
     out = ROOT / "build" / "mutants"
     print(f"mutants: {len(rows)} to run (deliberate test bugs, applied to copies)", flush=True)
     killed = survived = 0
@@ -89,6 +91,8 @@ def main():
         for row, state, note in pool.map(lambda r: run_one(r, out), rows):
             if state == "killed":
                 killed += 1
+            elif state == "survived" and row["id"] in equivalent:
+                state = f"equivalent ({equivalent[row['id']]})"
             elif row["id"] in waived:
                 state = f"waived ({waived[row['id']]})"
             else:
