@@ -1,0 +1,26 @@
+// Model of the 256 x 34 single-port RAM macro
+
+module fakeram7_256x34 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [33:0] wd_in,
+    output logic [33:0] rd_out
+);
+
+  // Tests may flip stored bits, so the array is written by a plain always
+  logic [33:0] mem_q[256];
+
+  // Write, or read into the output, which holds between reads
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_q[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem_q[addr_in];
+      end
+    end
+  end
+
+endmodule
