@@ -85,8 +85,7 @@ module lnd_data_array_tb
     for (genvar column = 0; column < GranulesPerLine; column++) begin : g_flip_column
       always @(flip_event) begin
         if (flip_bank == bank && flip_column == column) begin
-          u_dut.g_bank[bank].g_column[column].u_ram.mem_q[flip_row] =
-              u_dut.g_bank[bank].g_column[column].u_ram.mem_q[flip_row] ^ flip_mask;
+          u_dut.g_bank[bank].g_column[column].u_ram.g_array.flip_bits(flip_row, flip_mask);
         end
       end
     end

@@ -1,3 +1,4 @@
+-f rtl/macros.f
 rtl/common/lnd_pkg.sv
 rtl/common/lnd_fifo.sv
 rtl/common/lnd_arb_rr.sv

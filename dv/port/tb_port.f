@@ -1,3 +1,4 @@
+-f rtl/macros.f
 rtl/common/lnd_pkg.sv
 rtl/port/lnd_port_pkg.sv
 rtl/common/lnd_fifo.sv

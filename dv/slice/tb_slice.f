@@ -1,3 +1,4 @@
+-f rtl/macros.f
 +incdir+dv/slice
 rtl/common/lnd_pkg.sv
 rtl/slice/lnd_slice_pkg.sv
