@@ -6,5 +6,9 @@ SIM_SEED_OPT ?= --seed
 SIM_PARAM_OPT ?= -G
 SIM_RANDOM_INIT_OPT ?= --two-state=random:1 --two-state-module lnd_llc
 
-# Elaboration check: no latch, loop, undriven or multiply driven net
-ELAB_CMD ?= gatesyn lint --rules chip --no-latches
+# Elaboration check: no latch, loop, undriven or multiply driven net. The RAM macro models
+# declare the macros' ports and are trusted, not checked.
+ELAB_CMD ?= gatesyn lint --rules chip --no-latches $(addprefix --ours ,$(shell cat rtl/macros.f))
+
+# Synthesis: TOP FILE_LIST SDC OUT_DIR THREADS, then parameters NAME=VALUE
+SYNTH_CMD ?= gatesyn tools/synth.tcl
