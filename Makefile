@@ -14,11 +14,12 @@ JOBS ?= $(shell nproc)
 #   UNUSEDPARAM, unused-package-parameter: the package holds figures and
 #     codes that some units do not use
 #   unused-but-set-variable: some signals are read only by the bound checkers
-VERILATOR_LINT := verilator -Wall --lint-only -Wno-UNUSEDPARAM
+#   unused-subroutine: the RAM wrapper's bit-flip task is called only by testbenches
+VERILATOR_LINT := verilator -Wall --lint-only -Wno-UNUSEDPARAM -f rtl/macros.f
 SLANG_LINT := slang -Weverything -Werror -Wno-unused-package-parameter \
-  -Wno-unused-but-set-variable
+  -Wno-unused-but-set-variable -Wno-unused-subroutine -f rtl/macros.f
 
-.PHONY: all lint test elab model mutants clean
+.PHONY: all lint test elab format model mutants synth clean
 
 all: lint test elab
 
@@ -28,7 +29,14 @@ lint:
 	$(VERILATOR_LINT) --top-module $(TOP) -f $(RTL_FILES) -GSetsPerSlice=16
 	@echo "lint: slang on $(TOP)"
 	$(SLANG_LINT) --top $(TOP) -f $(RTL_FILES)
+	@echo "lint: Verible formatting of the RTL and testbench"
+	@for file in $(shell git ls-files 'rtl/*.sv' 'dv/*.sv'); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; exit 1; }; \
+	done
 	@echo "lint: passed"
+
+format:
+	verible-verilog-format --inplace $(shell git ls-files 'rtl/*.sv' 'dv/*.sv')
 
 test:
 	python3 dv/regress.py -j $(JOBS)
@@ -42,13 +50,25 @@ elab:
 	@echo "elab: passed"
 
 model:
-	bash dv/murphi/run.sh $(BUILD)/murphi
+	MODEL_BUILD_DIR=$(CURDIR)/$(BUILD)/murphi sh dv/murphi/run.sh
+
+# Full-size synthesis at the slow corner; SYNTH_TOP=lnd_slice takes one slice
+SYNTH_TOP ?= $(TOP)
+SYNTH_PARAMS ?= SetsPerSlice=1024
+
+synth:
+	@mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
+	@echo "synth: $(SYNTH_TOP) with $(SYNTH_PARAMS), reports in $(BUILD)/synth/$(SYNTH_TOP)"
+	{ $(SYNTH_CMD) $(SYNTH_TOP) $(RTL_FILES) syn/$(SYNTH_TOP).sdc $(BUILD)/synth/$(SYNTH_TOP) \
+	  $(JOBS) $(SYNTH_PARAMS) 2>&1; echo $$? > $(BUILD)/synth/$(SYNTH_TOP)/status; } \
+	  | tee $(BUILD)/synth/$(SYNTH_TOP)/synth.log
+	@exit $$(cat $(BUILD)/synth/$(SYNTH_TOP)/status)
 
 clean:
 	rm -rf $(BUILD)
 
 # Mutants whose units pass their own tests; these are deliberate test bugs
-MUTANT_UNITS ?= evict,data_array,xbar,part_ctrl
+MUTANT_UNITS ?= evict,data_array,xbar,part_ctrl,port,tag_pipe,mshr
 
 mutants:
 	python3 dv/mutants/run.py --units $(MUTANT_UNITS)
