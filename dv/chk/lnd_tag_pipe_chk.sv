@@ -56,6 +56,11 @@ module lnd_tag_pipe_chk
   assign replay_served_s2 = valid_s2 && (slot_s2.kind == SlotReplay) && hit_s2 &&
       !slot_s2.buffered && !slot_s2.fill_err && !slot_s2.ack;
 
+  // Only a valid line is dirty
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s2 |-> ((state_s2.dirty & ~state_s2.valid) == '0))
+  else $error("lnd_tag_pipe_chk: a dirty way is not valid");
+
   // No slot before the state clear ends
   assert property (@(posedge clk) disable iff (!rst_n) issue_s0 |-> clear_done)
   else $error("lnd_tag_pipe: slot issued before the state clear ended");

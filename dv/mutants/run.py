@@ -73,6 +73,7 @@ def run_one(row, out):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", default="", help="comma-separated units to run")
+    parser.add_argument("--ids", default="", help="comma-separated mutant ids to run")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
@@ -82,6 +83,9 @@ def main():
     if args.units:
         wanted = set(args.units.split(","))
         rows = [r for r in rows if r["unit"] in wanted]
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [r for r in rows if r["id"] in wanted]
     waived = {r["id"]: r["reason"] for r in load(WAIVED)} if WAIVED.exists() else {}
     equivalent = {r["id"]: r["proof"] for r in load(EQUIVALENT)} if EQUIVALENT.exists() else {}
     out = ROOT / "build" / "mutants"
