@@ -3,7 +3,7 @@
 include tools/tools.mk
 
 export TMPDIR := /tmp
-export SIM_CMD SIM_SEED_OPT SIM_PARAM_OPT
+export SIM_CMD SIM_SEED_OPT SIM_PARAM_OPT SIM_RANDOM_INIT_OPT
 
 TOP := lnd_llc
 RTL_FILES := rtl/lnd_llc.f

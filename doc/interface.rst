@@ -202,7 +202,8 @@ bytes and every legal length, narrow and unaligned ones included. The port
 splits a burst into line requests, one for each 64-byte line it touches. A
 FIXED burst makes one line request for each beat, and a WRAP burst that
 wraps back into the line it started in makes a second line request for the
-part of that line reached after the wrap. Masters must keep bursts
+part of that line reached after the wrap. A port sends the line requests
+of its reads in AR order and those of its writes in AW order. Masters must keep bursts
 inside 4 KiB as AXI4 requires.
 
 Exclusive accesses (``AxLOCK`` = 1) are treated as normal accesses and

@@ -92,6 +92,8 @@ def verilator_build(key, test, out_dir, jobs):
         "unique",
         "--x-initial",
         "unique",
+        "--output-split-cfuncs",
+        "2000",
         "-j",
         str(jobs),
         "--Mdir",
@@ -123,6 +125,8 @@ def run_test(test, out_dir, build_dirs, sim_cmd):
         param_opt = os.environ.get("SIM_PARAM_OPT", "-G")
         for param in test["params"]:
             cmd += [param_opt, param] if param_opt.endswith(" ") else [param_opt + param]
+        if "+random_init" in test["plusargs"]:
+            cmd += shlex.split(os.environ.get("SIM_RANDOM_INIT_OPT", ""))
         cmd += [f"+seed={seed}"] + test["plusargs"]
     code, secs = run(cmd, log, int(os.environ.get("TEST_TIMEOUT", "900")))
     text = log.read_text(errors="replace")

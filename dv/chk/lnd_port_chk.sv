@@ -128,11 +128,18 @@ module lnd_port_chk (
       s_axi_bvalid |-> (s_axi_bresp == RespOkay) || (s_axi_bresp == RespSlvErr))
   else $error("port: BRESP neither OKAY nor SLVERR");
 
+  // Reset seen at a clock edge. From a random start state the reset net can begin
+  // low, and then the flops reset only at the first edge, not at time zero.
+  logic reset_edge_seen_q = 1'b0;
+  always @(posedge clk) reset_edge_seen_q <= !rst_n;
+
   // Nothing accepted while disabled or in reset, nothing offered in reset
   assert property (@(posedge clk)
-      !(rst_n && ctrl_port_enable) |-> !s_axi_arready && !s_axi_awready && !s_axi_wready)
+      ((rst_n && !ctrl_port_enable) || (!rst_n && reset_edge_seen_q)) |->
+      !s_axi_arready && !s_axi_awready && !s_axi_wready)
   else $error("port: ready while disabled or in reset");
-  assert property (@(posedge clk) !rst_n |-> !s_axi_rvalid && !s_axi_bvalid && !port_xbar_req_valid)
+  assert property (@(posedge clk)
+      (!rst_n && reset_edge_seen_q) |-> !s_axi_rvalid && !s_axi_bvalid && !port_xbar_req_valid)
   else $error("port: valid while in reset");
 
   // Request link holds until taken
