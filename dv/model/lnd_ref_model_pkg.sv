@@ -205,12 +205,21 @@ package lnd_ref_model_pkg;
     int unsigned src_ids[$];
   endclass
 
-  // Bytes a read returned after a drop that only a write-back still in flight can explain
+  // Legal sources of one returned byte; a null record is the initial DRAM value, and a pending
+  // entry is a drop whose line may still get a write-back the cache started before it
+  class lnd_byte_sources;
+    lnd_wr_rec recs[$];
+    bit pending[$];
+    bit has_real;
+  endclass
+
+  // Bytes a read returned after a drop that only a write-back still in flight can explain, one
+  // set per consistent choice of sources; the read passes once any set is brought
   class lnd_obligation;
     int unsigned read_id;
     line_addr_t line;
     cycle_t created;
-    line_strb_t strb;
+    line_strb_t choices[$];
     line_data_t data;
   endclass
 
@@ -255,6 +264,20 @@ package lnd_ref_model_pkg;
     cycle_t latest;
 
     lnd_obligation obligations[$];
+
+    // Source choices tried per read; a read whose choices exceed this fails as undecided
+    int unsigned choice_budget = 200_000;
+
+    // Working state of one consistency search
+    lnd_byte_sources search_bytes[LineBytes];
+    line_strb_t search_strb;
+    lnd_wr_rec search_writes[$];
+    bit search_active[$];
+    int search_fixed[$];
+    int search_ready[LineBytes];
+    line_strb_t search_choices[$];
+    line_strb_t search_used_pending;
+    int unsigned choices_limit = 32;
 
     // Configuration state
     part_masks_t epoch_masks[$];
@@ -350,16 +373,20 @@ package lnd_ref_model_pkg;
       lnd_obligation kept[$];
       foreach (obligations[index]) begin
         lnd_obligation item;
+        bit settled;
         item = obligations[index];
+        settled = 1'b0;
         if (item.line == line) begin
-          for (int byte_index = 0; byte_index < LineBytes; byte_index++) begin
-            if (item.strb[byte_index] && strb[byte_index]
-                && item.data[byte_index*8+:8] === data[byte_index*8+:8]) begin
-              item.strb[byte_index] = 1'b0;
+          foreach (item.choices[choice]) begin
+            for (int byte_index = 0; byte_index < LineBytes; byte_index++) begin
+              if (strb[byte_index] && item.data[byte_index*8+:8] === data[byte_index*8+:8]) begin
+                item.choices[choice][byte_index] = 1'b0;
+              end
             end
+            if (item.choices[choice] == '0) settled = 1'b1;
           end
         end
-        if (item.strb != '0) kept.push_back(item);
+        if (!settled) kept.push_back(item);
       end
       obligations = kept;
     endfunction
@@ -375,7 +402,7 @@ package lnd_ref_model_pkg;
                "line %h read %0d returned bytes %h after a drop at %0d that neither DRAM held nor a write-back brought",
                item.line,
                item.read_id,
-               item.strb,
+               item.choices[0],
                item.created
                ));
         end else begin
@@ -586,7 +613,6 @@ package lnd_ref_model_pkg;
       lnd_rd_rec read;
       lnd_line_hist lh;
       lnd_floor floor;
-      lnd_obligation obligation;
       bit ok;
       int bad;
       if (!reads.exists(handle)) begin
@@ -606,52 +632,19 @@ package lnd_ref_model_pkg;
       floor.seq = read.seq;
       floor.strb = strb;
       floor.data = data;
+      search_strb = strb;
       for (int index = 0; index < LineBytes; index++) begin
         logic [7:0] value;
-        bit found;
-        floor.src_first[index] = floor.src_ids.size();
+        lnd_byte_sources sources;
+        floor.src_first[index] = 0;
         floor.src_count[index] = 0;
+        search_bytes[index] = null;
         if (!strb[index]) continue;
         value = data[index*8+:8];
         bytes_checked++;
-        found = 1'b0;
-
-        // Sources with the value that are legal for this read
-        if (init_byte(
-                read.line, index
-            ) === value && init_legal(
-                lh, read, index
-            ) && floor_allows(
-                lh, read, null, index
-            )) begin
-          found = 1'b1;
-          floor.src_ids.push_back(0);
-          floor.src_count[index]++;
-        end
-        foreach (lh.recs[cand]) begin
-          lnd_wr_rec rec;
-          rec = lh.recs[cand];
-          if (!rec.has_value(index, value)) continue;
-          if (!source_legal(lh, read, now, rec, index)) continue;
-          if (!floor_allows(lh, read, rec, index)) continue;
-          found = 1'b1;
-          floor.src_ids.push_back(rec.id);
-          floor.src_count[index]++;
-        end
-        if (!found && drop_open(lh, read, now, index)) begin
-          if (obligation == null) begin
-            obligation = new();
-            obligation.read_id = read.id;
-            obligation.line = read.line;
-            obligation.created = now;
-            obligation.strb = '0;
-            obligation.data = data;
-            obligations.push_back(obligation);
-          end
-          obligation.strb[index] = 1'b1;
-          found = 1'b1;
-        end
-        if (!found) begin
+        sources = collect_sources(lh, read, now, index, value);
+        search_bytes[index] = sources;
+        if (sources.recs.size() == 0) begin
           ok = 1'b0;
           if (bad < 4) begin
             fail($sformatf(
@@ -671,71 +664,391 @@ package lnd_ref_model_pkg;
           bad++;
         end
       end
-      if (ok) ok = atomic_check(lh, read, floor, now);
+      search_used_pending = '0;
+      if (ok) ok = atomic_check(read, data, now);
+
+      // Keep every recorded source for the floor, and a pending drop where a choice needs it
+      for (int index = 0; index < LineBytes; index++) begin
+        if (!strb[index]) continue;
+        floor.src_first[index] = floor.src_ids.size();
+        foreach (search_bytes[index].recs[cand]) begin
+          lnd_wr_rec rec;
+          rec = search_bytes[index].recs[cand];
+          if (search_bytes[index].pending[cand] && !search_used_pending[index]) continue;
+          floor.src_ids.push_back(rec == null ? 0 : rec.id);
+          floor.src_count[index]++;
+        end
+      end
       read.checked |= strb;
       lh.floors.push_back(floor);
       while (lh.floors.size() > floor_limit) void'(lh.floors.pop_front());
       return ok;
     endfunction
 
-    // A drop legal for this read, whose line may still get a write-back the cache started earlier
-    function bit drop_open(lnd_line_hist lh, lnd_rd_rec read, cycle_t now, int index);
-      foreach (lh.recs[cand]) begin
-        if (lh.recs[cand].kind == RecDrop && source_legal(
-                lh, read, now, lh.recs[cand], index
-            )) begin
-          return 1'b1;
-        end
+    // Sources with the value that are legal for this read, then drops with a write-back pending
+    function lnd_byte_sources collect_sources(lnd_line_hist lh, lnd_rd_rec read, cycle_t now,
+                                              int index, logic [7:0] value);
+      lnd_byte_sources sources;
+      sources = new();
+      sources.has_real = 1'b0;
+      if (init_byte(
+              read.line, index
+          ) === value && init_legal(
+              lh, read, index
+          ) && floor_allows(
+              lh, read, null, index
+          )) begin
+        sources.recs.push_back(null);
+        sources.pending.push_back(1'b0);
+        sources.has_real = 1'b1;
       end
-      return 1'b0;
+      foreach (lh.recs[cand]) begin
+        lnd_wr_rec rec;
+        rec = lh.recs[cand];
+        if (!rec.has_value(index, value)) continue;
+        if (!source_legal(lh, read, now, rec, index)) continue;
+        if (!floor_allows(lh, read, rec, index)) continue;
+        sources.recs.push_back(rec);
+        sources.pending.push_back(1'b0);
+        sources.has_real = 1'b1;
+      end
+      foreach (lh.recs[cand]) begin
+        lnd_wr_rec rec;
+        bit known;
+        rec = lh.recs[cand];
+        if (rec.kind != RecDrop || !source_legal(lh, read, now, rec, index)) continue;
+        if (!floor_allows(lh, read, rec, index)) continue;
+        known = 1'b0;
+        foreach (sources.recs[seen]) if (sources.recs[seen] == rec) known = 1'b1;
+        if (known) continue;
+        sources.recs.push_back(rec);
+        sources.pending.push_back(1'b1);
+      end
+      return sources;
     endfunction
 
-    // A read sees all or none of the bytes of one write line request
-    function bit atomic_check(lnd_line_hist lh, lnd_rd_rec read, lnd_floor floor, cycle_t now);
-      for (int index = 0; index < LineBytes; index++) begin
+    // Whether a byte may take a source while the writes in the active set are seen
+    function bit source_fits(int index, lnd_wr_rec source, bit pending);
+      if (source != null && source.kind == RecWrite && !pending) begin
+        bit active;
+        active = 1'b0;
+        foreach (search_writes[slot]) begin
+          if (search_writes[slot] == source) active = search_active[slot];
+        end
+        if (!active) return 1'b0;
+      end
+      foreach (search_writes[slot]) begin
         lnd_wr_rec seen;
-        if (!floor.strb[index] || floor.src_count[index] != 1) continue;
-        if (floor.src_ids[floor.src_first[index]] == 0) continue;
-        seen = find_rec(lh, floor.src_ids[floor.src_first[index]]);
-        if (seen == null || seen.kind != RecWrite) continue;
-        for (int other = 0; other < LineBytes; other++) begin
-          bit newer_found;
-          if (other == index || !floor.strb[other] || !seen.covers(other)) continue;
-          if (floor.src_count[other] == 0) continue;
-          newer_found = 1'b0;
-          for (int unsigned src = 0; src < floor.src_count[other]; src++) begin
-            int unsigned id;
-            lnd_wr_rec   source;
-            id = floor.src_ids[floor.src_first[other]+src];
-            if (id == 0) continue;
-            source = find_rec(lh, id);
-            if (source == null || source == seen || !rec_before_rec(source, seen)) begin
-              newer_found = 1'b1;
+        if (!search_active[slot]) continue;
+        seen = search_writes[slot];
+        if (!seen.covers(index)) continue;
+        if (source == seen && !pending) continue;
+        if (source == null || rec_before_rec(source, seen)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Best source of a byte for the active set: 0 none, 1 a recorded value, 2 a pending write-back
+    function int byte_fit(int index, bit use_pending);
+      lnd_byte_sources sources;
+      int fit;
+      sources = search_bytes[index];
+      fit = 0;
+      foreach (sources.recs[cand]) begin
+        if (sources.pending[cand] && !use_pending) continue;
+        if (!source_fits(index, sources.recs[cand], sources.pending[cand])) continue;
+        if (!sources.pending[cand]) return 1;
+        fit = 2;
+      end
+      return fit;
+    endfunction
+
+    // Whether a source may still be chosen for a byte: not a write ruled out, and not older than
+    // a write that is seen for sure or than the extra write
+    function bit source_possible(int index, lnd_wr_rec source, bit pending, bit use_pending,
+                                 lnd_wr_rec extra);
+      if (pending && !use_pending) return 1'b0;
+      foreach (search_writes[slot]) begin
+        lnd_wr_rec seen;
+        seen = search_writes[slot];
+        if (!pending && source == seen && search_fixed[slot] < 0) return 1'b0;
+        if (search_fixed[slot] <= 0 && seen != extra) continue;
+        if (!seen.covers(index) || (source == seen && !pending)) continue;
+        if (source == null || rec_before_rec(source, seen)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Settle the writes that every or no consistent choice sees; returns 0 when none exists
+    function bit settle_writes(bit use_pending);
+      bit changed;
+      changed = 1'b1;
+      while (changed) begin
+        changed = 1'b0;
+        foreach (search_writes[slot]) begin
+          lnd_wr_rec write;
+          bit harmless;
+          if (search_fixed[slot] != 0) continue;
+          write = search_writes[slot];
+          harmless = 1'b1;
+          for (int index = 0; index < LineBytes; index++) begin
+            bit any;
+            if (!search_strb[index] || !write.covers(index)) continue;
+            any = 1'b0;
+            foreach (search_bytes[index].recs[cand]) begin
+              lnd_wr_rec source;
+              bit pending;
+              source  = search_bytes[index].recs[cand];
+              pending = search_bytes[index].pending[cand];
+              if (!source_possible(index, source, pending, use_pending, null)) continue;
+              if ((source != write || pending) && (source == null || rec_before_rec(
+                      source, write
+                  ))) begin
+                harmless = 1'b0;
+              end else begin
+                any = 1'b1;
+              end
+            end
+
+            // Rule out a write that would leave this byte without a source
+            if (!any) begin
+              search_fixed[slot] = -1;
+              changed = 1'b1;
               break;
             end
           end
-          if (!newer_found) begin
-            fail($sformatf(
-                 "line %h read %0d (issued %0d) at %0d is torn: byte %0d (%02h) comes from write %0d, byte %0d (%02h) from writes before it; legal for byte %0d:%s",
-                 read.line,
-                 read.id,
-                 read.issue,
-                 now,
-                 index,
-                 floor.data[index*8+:8],
-                 seen.id,
-                 other,
-                 floor.data[other*8+:8],
-                 other,
-                 legal_values(
-                     lh, read, now, other
-                 )
-                 ));
-            return 1'b0;
+
+          // See a write that leaves every choice open, which never hurts
+          if (search_fixed[slot] == 0 && harmless) begin
+            search_fixed[slot] = 1;
+            changed = 1'b1;
+          end
+        end
+
+        // Force the single write left to a byte
+        for (int index = 0; index < LineBytes; index++) begin
+          int writes_left;
+          int last_slot;
+          bit other_left;
+          if (!search_strb[index]) continue;
+          writes_left = 0;
+          last_slot   = -1;
+          other_left  = 1'b0;
+          foreach (search_bytes[index].recs[cand]) begin
+            lnd_wr_rec source;
+            bit pending;
+            source  = search_bytes[index].recs[cand];
+            pending = search_bytes[index].pending[cand];
+            if (!source_possible(index, source, pending, use_pending, null)) continue;
+            if (source != null && source.kind == RecWrite && !pending) begin
+              foreach (search_writes[slot]) begin
+                if (search_writes[slot] == source) begin
+                  if (search_fixed[slot] > 0) other_left = 1'b1;
+                  else if (last_slot != slot) begin
+                    writes_left++;
+                    last_slot = slot;
+                  end
+                end
+              end
+            end else begin
+              other_left = 1'b1;
+            end
+          end
+          if (!other_left && writes_left == 0) return 1'b0;
+          if (!other_left && writes_left == 1) begin
+            search_fixed[last_slot] = 1;
+            changed = 1'b1;
           end
         end
       end
       return 1'b1;
+    endfunction
+
+    // Search the sets of writes a read may have seen whole; returns 1 when one explains every
+    // byte, and leaves in search_choices the smallest sets of bytes that need a pending write-back
+    function bit find_consistent(bit use_pending, output bit undecided);
+      int choice[$];
+      int level;
+      int count;
+      line_strb_t always_pending;
+      int unsigned nodes;
+      bit found;
+      undecided = 1'b0;
+      count = search_writes.size();
+
+      // Order bytes by the last write they depend on
+      always_pending = '0;
+      search_choices.delete();
+      for (int index = 0; index < LineBytes; index++) begin
+        search_ready[index] = -1;
+        if (!search_strb[index]) continue;
+        always_pending[index] = !search_bytes[index].has_real;
+        foreach (search_writes[slot]) begin
+          bit related;
+          related = search_writes[slot].covers(index);
+          foreach (search_bytes[index].recs[cand]) begin
+            if (search_bytes[index].recs[cand] == search_writes[slot]) related = 1'b1;
+          end
+          if (related) search_ready[index] = slot;
+        end
+      end
+
+      // Settle the writes that need no branch
+      search_fixed.delete();
+      for (int slot = 0; slot < count; slot++) search_fixed.push_back(0);
+      if (!settle_writes(use_pending)) return 1'b0;
+
+      // Check the bytes that depend on no write
+      search_active.delete();
+      for (int slot = 0; slot < count; slot++) search_active.push_back(1'b0);
+      for (int index = 0; index < LineBytes; index++) begin
+        if (search_strb[index] && search_ready[index] < 0 && byte_fit(
+                index, use_pending
+            ) == 0) begin
+          return 1'b0;
+        end
+      end
+
+      // Try each write seen or not, and check a byte once its writes are set
+      found = 1'b0;
+      nodes = 0;
+      for (int slot = 0; slot <= count; slot++) choice.push_back(0);
+      level = 0;
+      while (level >= 0) begin
+        bit fits;
+        if (level == count) begin
+          line_strb_t pending;
+          bit covered;
+          line_strb_t kept[$];
+          pending = '0;
+          for (int index = 0; index < LineBytes; index++) begin
+            if (search_strb[index] && byte_fit(index, use_pending) == 2) pending[index] = 1'b1;
+          end
+
+          // Keep only the smallest sets, since a set that is brought settles its supersets too
+          found   = 1'b1;
+          covered = 1'b0;
+          foreach (search_choices[choice]) begin
+            if ((search_choices[choice] & ~pending) == '0) covered = 1'b1;
+          end
+          if (!covered) begin
+            foreach (search_choices[choice]) begin
+              if ((pending & ~search_choices[choice]) != '0) kept.push_back(search_choices[choice]);
+            end
+            if (kept.size() < choices_limit) kept.push_back(pending);
+            search_choices = kept;
+          end
+          if (!use_pending || pending == always_pending) return 1'b1;
+          level--;
+          continue;
+        end
+        if (choice[level] == 0 && search_fixed[level] < 0) choice[level] = 1;
+        if (choice[level] == 1 && search_fixed[level] > 0) choice[level] = 2;
+        if (choice[level] == 2) begin
+          search_active[level] = 1'b0;
+          level--;
+          continue;
+        end
+        search_active[level] = choice[level] == 0;
+        choice[level]++;
+        nodes++;
+        if (nodes > choice_budget) begin
+          undecided = !found;
+          return found;
+        end
+        fits = 1'b1;
+        for (int index = 0; index < LineBytes && fits; index++) begin
+          if (search_strb[index] && search_ready[index] == level && byte_fit(
+                  index, use_pending
+              ) == 0) begin
+            fits = 1'b0;
+          end
+        end
+        if (fits) begin
+          level++;
+          choice[level] = 0;
+        end
+      end
+      return found;
+    endfunction
+
+    // A read sees all or none of the bytes of one write line request. It is torn only when no
+    // choice of one source per byte explains it, first without and then with pending write-backs.
+    function bit atomic_check(lnd_rd_rec read, line_data_t data, cycle_t now);
+      bit undecided;
+      lnd_obligation obligation;
+
+      // Collect the writes some byte may come from
+      search_writes.delete();
+      for (int index = 0; index < LineBytes; index++) begin
+        if (!search_strb[index]) continue;
+        foreach (search_bytes[index].recs[cand]) begin
+          lnd_wr_rec rec;
+          bit known;
+          rec = search_bytes[index].recs[cand];
+          if (rec == null || rec.kind != RecWrite || search_bytes[index].pending[cand]) continue;
+          known = 1'b0;
+          foreach (search_writes[slot]) if (search_writes[slot] == rec) known = 1'b1;
+          if (!known) search_writes.push_back(rec);
+        end
+      end
+
+      if (find_consistent(1'b0, undecided)) return 1'b1;
+      if (find_consistent(1'b1, undecided)) begin
+        foreach (search_choices[choice]) search_used_pending |= search_choices[choice];
+        if (search_choices.size() > 0 && search_choices[0] != '0) begin
+          obligation = new();
+          obligation.read_id = read.id;
+          obligation.line = read.line;
+          obligation.created = now;
+          obligation.choices = search_choices;
+          obligation.data = data;
+          obligations.push_back(obligation);
+        end
+        return 1'b1;
+      end
+      fail($sformatf(
+           "line %h read %0d (issued %0d) at %0d is torn: %s%s",
+           read.line,
+           read.id,
+           read.issue,
+           now,
+           undecided ? "too many source choices to decide; " : "no single source per byte explains it;",
+           describe_sources(
+               data
+           )
+           ));
+      return 1'b0;
+    endfunction
+
+    // Sources of the bytes that may come from a write, for a failure message
+    function string describe_sources(line_data_t data);
+      string text;
+      int shown;
+      text  = "";
+      shown = 0;
+      for (int index = 0; index < LineBytes && shown < 6; index++) begin
+        bit listed;
+        if (!search_strb[index]) continue;
+        listed = 1'b0;
+        foreach (search_writes[slot]) begin
+          if (search_writes[slot].covers(index)) listed = 1'b1;
+        end
+        if (!listed) continue;
+        text = $sformatf("%s byte %0d (%02h):", text, index, data[index*8+:8]);
+        foreach (search_bytes[index].recs[cand]) begin
+          lnd_wr_rec rec;
+          rec = search_bytes[index].recs[cand];
+          if (search_bytes[index].pending[cand]) text = $sformatf("%s pending%0d", text, rec.id);
+          else if (rec == null) text = $sformatf("%s init", text);
+          else if (rec.kind == RecWrite) text = $sformatf("%s w%0d", text, rec.id);
+          else if (rec.kind == RecDrop) text = $sformatf("%s drop%0d", text, rec.id);
+          else text = $sformatf("%s lost%0d", text, rec.id);
+        end
+        text = $sformatf("%s;", text);
+        shown++;
+      end
+      return text;
     endfunction
 
     // Bytes of a read that came back with an error and were not checked

@@ -318,6 +318,101 @@ module tb_ref_model;
     expect_errors("torn read", base_errors, 1);
     model.write_complete(w2, 270);
 
+    // A torn read stays torn when a byte has several sources
+    line = 34'h2_0100;
+    w1   = model.write_issue(line, {488'd0, 24'hCCBBAA}, 64'h7, 420);
+    model.write_complete(w1, 421);
+    w2 = model.write_issue(line, {488'd0, 24'hEEDDAA}, 64'h7, 422);
+    base_errors = model.errors;
+    r1 = model.read_issue(line, 423);
+    void'(model.read_check(r1, 64'h7, {488'd0, 24'hCCBBAA}, 424));
+    model.read_complete(r1, 424);
+    r1 = model.read_issue(line, 423);
+    void'(model.read_check(r1, 64'h7, {488'd0, 24'hEEDDAA}, 424));
+    model.read_complete(r1, 424);
+    expect_errors("byte shared by two writes, either write whole", base_errors, 0);
+    base_errors = model.errors;
+    r1 = model.read_issue(line, 423);
+    void'(model.read_check(r1, 64'h7, {488'd0, 24'hEEBBAA}, 424));
+    model.read_complete(r1, 424);
+    expect_errors("torn read with a byte shared by two writes", base_errors, 1);
+    model.write_complete(w2, 430);
+
+    // After a drop, a byte of a pending write-back may equal a byte of a later write
+    for (int variant = 0; variant < 3; variant++) begin
+      line_data_t evicted, returned;
+      line = 34'h2_00C0 + 34'(variant);
+      w1   = model.write_issue(line, byte_line(0, 8'h4E), byte_strb(0), 440);
+      model.write_complete(w1, 441);
+      c1 = model.read_issue(line, 442, 7 + variant, 1'b1);
+      void'(model.read_check(c1, 64'h3, {496'd0, dram_pattern_byte(line, 1), 8'h4E}, 443));
+      model.read_complete(c1, 443);
+      w2 = model.write_issue(line, {496'd0, 16'hC34E}, 64'h3, 444);
+      evicted = dram_pattern_line(line);
+      evicted[7:0] = 8'h4E;
+      case (variant)
+        0: returned = evicted;
+        1: returned = {496'd0, 8'hC3, dram_pattern_byte(line, 0)};
+        default: returned = {496'd0, 16'h774E};
+      endcase
+      base_errors = model.errors;
+      r1 = model.read_issue(line, 445);
+      void'(model.read_check(r1, 64'h3, returned, 446));
+      model.read_complete(r1, 446);
+      dram_image().write_line(line, evicted, '1);
+      model.write_complete(w2, 450);
+      model.check_obligations(20_000, 100);
+      case (variant)
+        0: expect_errors("value of a pending write-back equal to a later write", base_errors, 0);
+        1: expect_errors("torn read after a drop that no write-back explains", base_errors, 1);
+        default: expect_errors("value from no source after a drop", base_errors, 1);
+      endcase
+    end
+
+    // Two consistent choices need different bytes from the write-back, and either may be brought
+    for (int variant = 0; variant < 2; variant++) begin
+      line_data_t evicted;
+      line = 34'h2_0180 + 34'(variant);
+      evicted = {488'd0, 24'h333231};
+      w1 = model.write_issue(line, evicted, 64'h7, 458);
+      model.write_complete(w1, 459);
+      w2 = model.write_issue(line, byte_line(1, 8'h5B), byte_strb(1), 461, 30 + variant);
+      w3 = model.write_issue(line, {488'd0, 24'h339291}, 64'h7, 462, 30 + variant);
+      c1 = model.read_issue(line, 462, 40 + variant, 1'b1);
+      void'(model.read_check(c1, 64'h7, evicted, 463));
+      model.read_complete(c1, 463);
+      base_errors = model.errors;
+      r1 = model.read_issue(line, 466);
+      void'(model.read_check(r1, 64'h7, {488'd0, 24'h335B31}, 467));
+      model.read_complete(r1, 467);
+      dram_image().write_line(line, evicted, variant == 0 ? 64'h7 : 64'h1);
+      model.write_complete(w2, 470);
+      model.write_complete(w3, 471);
+      model.check_obligations(30_000, 100);
+      if (variant == 0) expect_errors("write-back brings one of two choices", base_errors, 0);
+      else expect_errors("write-back brings neither choice", base_errors, 1);
+    end
+
+    // A read ordered after one that saw a later write may not go back to a pending write-back
+    line = 34'h2_01C0;
+    w1   = model.write_issue(line, byte_line(0, 8'h11), byte_strb(0), 480);
+    model.write_complete(w1, 481);
+    c1 = model.read_issue(line, 482, 50, 1'b1);
+    void'(model.read_check(c1, byte_strb(0), byte_line(0, 8'h11), 483));
+    model.read_complete(c1, 483);
+    w2 = model.write_issue(line, byte_line(0, 8'h22), byte_strb(0), 484);
+    r1 = model.read_issue(line, 485, 51);
+    r2 = model.read_issue(line, 486, 51);
+    base_errors = model.errors;
+    void'(model.read_check(r1, byte_strb(0), byte_line(0, 8'h22), 487));
+    model.read_complete(r1, 487);
+    void'(model.read_check(r2, byte_strb(0), byte_line(0, 8'h11), 488));
+    model.read_complete(r2, 488);
+    dram_image().write_line(line, byte_line(0, 8'h11), byte_strb(0));
+    model.write_complete(w2, 490);
+    model.check_obligations(40_000, 100);
+    expect_errors("ordered read goes back to a pending write-back", base_errors, 1);
+
     // Epochs and allocation
     masks = '1;
     masks[2] = 16'h000F;

@@ -811,6 +811,95 @@ task automatic test_memory_errors();
   test_end();
 endtask
 
+// A partial or full write timed around the failed fill of the line's MSHR
+task automatic test_failed_fill_merge_sweep();
+  localparam int Latency = 60;
+  int cases;
+  int merged;
+  test_begin("failed_fill_merge_sweep");
+  memory_fixed(Latency);
+  cases  = 0;
+  merged = 0;
+  for (int kind = 0; kind < 2; kind++) begin
+    string outcomes;
+    outcomes = "";
+    for (int offset = -4; offset <= 6; offset++) begin
+      line_addr_t line;
+      line_data_t written, late_data, expected;
+      line_strb_t strb, late_strb;
+      int unsigned read_id, target_id, write_id, late_id, final_id;
+      longint unsigned start, fill_ar, target;
+      bit ok;
+      line = fresh_line(rand_set());
+      image.read_error_lines[line] = 1;
+
+      // Miss, then give the failing fill a second read target
+      tick();
+      start   = cycle;
+      read_id = send_read(0, line, BothHalves, AllWays);
+      wait_event(ar_log, line, start, 500, fill_ar);
+      if (fill_ar == 0) begin
+        expect_true(1'b0, $sformatf("no fill read for a miss to %h", line));
+        run_wait(read_id, "read of a line whose fill fails");
+        continue;
+      end
+      target_id = send_read(2, line, kind == 0 ? 2'b01 : BothHalves, AllWays);
+
+      // RVALID of the fill rises Latency cycles after its AR handshake
+      target = longint'(fill_ar) + longint'(Latency) + longint'(offset);
+      if (target <= cycle + 1) target = cycle + 1;
+      until_cycle(target);
+      written = rand_line();
+      strb = kind == 0 ? rand_partial_strb() : '1;
+      write_id = send_write(1, line, written, strb, AllWays);
+      run_wait(read_id, "read of a line whose fill fails");
+      run_wait(target_id, "read target of the failed fill");
+      run_wait(write_id, "write timed to the failed fill");
+      expect_true(!is_done(read_id) || done_error[read_id], $sformatf(
+                  "offset %0d: read of a failed fill answered OKAY", offset));
+      expect_true(!is_done(target_id) || done_error[target_id], $sformatf(
+                  "offset %0d: read target of a failed fill answered OKAY", offset));
+      if (is_done(write_id) && done_error[write_id]) begin
+        merged++;
+        outcomes = {outcomes, "E"};
+      end else begin
+        outcomes = {outcomes, "."};
+      end
+
+      // Write again once the slice is idle, when the MSHR has surely closed
+      wait_idle(3000, ok);
+      late_data = rand_line();
+      late_strb = rand_partial_strb();
+      late_id   = send_write(3, line, late_data, late_strb, AllWays);
+      run_wait(late_id, "write after the failed fill closed");
+      expect_true(!is_done(late_id) || !done_error[late_id], $sformatf(
+                  "offset %0d: write after the failed fill answered SLVERR", offset));
+
+      // Check that the swept write landed exactly when it was answered OKAY
+      final_id = send_read(2, line, BothHalves, AllWays);
+      run_wait(final_id, "read back");
+      if (is_done(final_id) && !done_error[final_id] && is_done(write_id)) begin
+        expected = image.read_line(line);
+        for (int index = 0; index < LineBytes; index++) begin
+          if (strb[index] && !done_error[write_id]) expected[index*8+:8] = written[index*8+:8];
+          if (late_strb[index]) expected[index*8+:8] = late_data[index*8+:8];
+        end
+        expect_true(done_data[final_id] == expected, $sformatf(
+                    "kind %0d offset %0d: line %h reads back wrong after a write answered %s",
+                    kind,
+                    offset,
+                    line,
+                    done_error[write_id] ? "SLVERR" : "OKAY"
+                    ));
+      end
+      cases++;
+    end
+    $display("%s: %0d cases done, %0d writes merged into a failed fill (offsets -4 to 6: %s)",
+             name, cases, merged, outcomes);
+  end
+  test_end();
+endtask
+
 // Random mix on a small set of lines
 task automatic test_random(string test, int count, int unsigned stall, int unsigned read_errors,
                            int unsigned write_errors, int set_count, int tag_count,
@@ -889,6 +978,7 @@ task automatic run_tests();
   if (selected("memory_errors")) test_memory_errors();
   if (selected("stash_hit_outside_mask")) test_stash_hit_outside_mask();
   if (selected("forward_merge_sweep")) test_forward_merge_sweep();
+  if (selected("failed_fill_merge_sweep")) test_failed_fill_merge_sweep();
   if (selected("random")) test_random("random", 8000, 100, 0, 0, 4, 24, 200, 100);
   if (selected("random_backpressure")) begin
     test_random("random_backpressure", 4000, 400, 0, 0, 2, 24, 600, 300);
