@@ -32,7 +32,7 @@ First review
      - high
      - S0 issues nothing to the set of a marked partial write until its S6
        write, and keeps slots off its bank in the cycle of that write.
-     - TBD
+     - Slice test ``partial_write_back_to_back``; data array test ``data_array_16``
    * - 2
      - A write misses in its tag read, the MSHR's install issues, and the
        write then merges at S2 into the line buffer after the install read
@@ -40,7 +40,7 @@ First review
      - high
      - From the cycle its install issues, an MSHR takes no more merges. Such
        a slot is rejected and its retry hits.
-     - TBD
+     - Slice tests ``fill_install_sweep`` and ``failed_fill_merge_sweep``; pipeline model ``FIX_INSTALL_REJECT``
    * - 3
      - A dirty eviction of X and a non-allocating partial write to X one
        cycle later. The younger entry sends first and the older full line
@@ -48,7 +48,7 @@ First review
      - high
      - An entry never sends AW while an older entry for the same line has not
        sent. Same-line entries share AWID.
-     - TBD
+     - Top test ``top_review3``; eviction buffer test ``evict_slice1``
    * - 4
      - After install, a walk, a consume-once target or a new eviction
        removes the line and the next read target replays and misses. A second
@@ -56,7 +56,7 @@ First review
      - high
      - The MSHR is re-armed for its line with a new victim and fill, keeping
        its remaining targets.
-     - TBD
+     - Slice test ``consume_between_reads``; message model ``FIX_REARM``
    * - 5
      - An eviction entry retires on its B in the cycle a read matches it at
        S1. The read's MSHR then copies another line's data from the reused
@@ -64,7 +64,7 @@ First review
      - medium
      - No retirement while an MSHR copies from an entry. A retirement in the
        S1 match cycle is forwarded, and the miss reads DRAM.
-     - TBD
+     - Slice test ``evict_b_sweep``; eviction buffer test ``evict_slice1``
    * - 6
      - Clean and invalidate of a partition whose set holds two dirty lines.
        The first slot invalidates both and writes back one, so the other
@@ -95,13 +95,13 @@ First review
      - high
      - SECDED in S4, empty queues and the ROB RAM bypassed for the oldest
        line of an ID, R starts on the first beat. The budget is 12.
-     - TBD
+     - Top tests ``top_latency`` and ``top_latency_1024`` (11 cycles measured)
    * - 10
      - 16 eviction entries held about 206 cycles give 0.078 lines per cycle
        per slice, half of what 32 MSHRs fetch.
      - high
      - 32 eviction entries
-     - TBD
+     - Top test ``top_dirty_stream`` (lines per cycle reported)
    * - 11
      - A flush of a fully dirty one-way partition is paced by the eviction
        buffer, so the walk alone cannot meet 1,200 cycles.
@@ -115,13 +115,13 @@ First review
      - medium
      - Same-set slots are two cycles apart, so the victim is chosen in S1 with
        one registered forward.
-     - TBD
+     - ``make synth SYNTH_TOP=lnd_slice``, see the README for the worst path
    * - 13
      - 8-deep queues with both sides fully loaded give about 3.5 lookups per
        cycle, below 3.6.
      - medium
      - Queues start at 16 and are parameters, set by the throughput test.
-     - TBD
+     - Top test ``top_throughput``
 
 Second review
 -------------
@@ -142,7 +142,7 @@ Second review
      - A line whose MSHR still has read targets to replay is never chosen as
        victim. A request rejected for that reason wakes when the last target
        has been served.
-     - TBD
+     - Slice test ``held_response_queue``; message and pipeline models ``FIX_VICTIM_GUARD``
    * - R2
      - A flush reports done while a dirty line of the partition, evicted by an
        ordinary miss just before the walker reached its set, still waits in
@@ -158,14 +158,14 @@ Second review
      - high
      - While an MSHR still has read targets to replay, port requests to its
        line are rejected and woken when the last target has been served.
-     - TBD
+     - Slice test ``ordered_reads_around_write``; pipeline model ``FIX_REPLAY_BLOCK``
    * - R4
      - While a flush of dirty lines keeps the eviction buffer full, port
        lookups wait at S0 for an eviction entry although they would hit.
      - high
      - Port lookups issue without reserving an MSHR or eviction entry. S2
        rejects only a miss that cannot get what it needs.
-     - TBD
+     - Slice test ``hits_under_writebacks`` (reported); pipeline model ``FIX_LATE_RESERVE``
    * - R5
      - Nothing synchronizes the release of the asynchronous reset, so flops
        of one slice can leave reset on different edges and leave a set
@@ -173,4 +173,4 @@ Second review
      - high
      - A reset synchronizer (asynchronous assertion, synchronous release)
        drives every reset flop of the block.
-     - TBD
+     - ``lnd_rst_sync`` in ``lnd_llc``; top tests ``top_reset_mid`` and ``top_first_cycle``
