@@ -202,7 +202,9 @@ bytes and every legal length, narrow and unaligned ones included. The port
 splits a burst into line requests, one for each 64-byte line it touches. A
 FIXED burst makes one line request for each beat, and a WRAP burst that
 wraps back into the line it started in makes a second line request for the
-part of that line reached after the wrap. A port sends the line requests
+part of that line reached after the wrap. A WRAP burst of at most 64 bytes
+stays inside one line and makes one line request. A write line whose beats
+carry no strobe at all is not sent. A port sends the line requests
 of its reads in AR order and those of its writes in AW order. Masters must keep bursts
 inside 4 KiB as AXI4 requires.
 

@@ -217,8 +217,9 @@ module lnd_axi_master_bfm #(
     end
 
     // Group beats into line requests: one per line, or one per beat of a FIXED burst. A WRAP
-    // burst that wraps back into its first line makes a second request there. A plain memory
-    // makes each beat its own request (cfg_beat_requests).
+    // burst over several lines that wraps back into its first line makes a second request
+    // there, while a WRAP inside one line is one request. A plain memory makes each beat its
+    // own request (cfg_beat_requests).
     b.beat_req.delete();
     b.req_line.delete();
     b.req_last_beat.delete();
@@ -226,7 +227,7 @@ module lnd_axi_master_bfm #(
     for (int beat = 0; beat < beats; beat++) begin
       int request;
       bit after_wrap;
-      after_wrap = b.kind == BurstWrap && b.beat_addr[beat] < b.addr &&
+      after_wrap = b.kind == BurstWrap && wrap_bytes > LineBytes && b.beat_addr[beat] < b.addr &&
           b.beat_addr[beat][AddrWidth-1:6] == b.addr[AddrWidth-1:6];
       request = -1;
       if (b.kind != BurstFixed && !cfg_beat_requests) begin

@@ -29,6 +29,9 @@ module lnd_top_probes
     input logic   [NumPorts-1:0][          2:0] s_axi_awsize,
     input logic   [NumPorts-1:0][          1:0] s_axi_awburst,
     input logic   [NumPorts-1:0][UserWidth-1:0] s_axi_awuser,
+    input logic   [NumPorts-1:0]                s_axi_wvalid,
+    input logic   [NumPorts-1:0]                s_axi_wready,
+    input logic   [NumPorts-1:0][StrbWidth-1:0] s_axi_wstrb,
     input logic   [NumPorts-1:0]                s_axi_arvalid,
     input logic   [NumPorts-1:0]                s_axi_arready,
     input logic   [NumPorts-1:0][AddrWidth-1:0] s_axi_araddr,
@@ -38,11 +41,22 @@ module lnd_top_probes
     input logic   [NumPorts-1:0][UserWidth-1:0] s_axi_aruser
 );
 
-  // One transaction between its address handshake and its last line request
+  typedef logic [BeatsPerLine-1:0] halves_t;
+
+  // One burst from its address handshake until its last line request. Its line requests are
+  // listed in the order they must leave the port. A write request lists the halves its strobes
+  // reach, filled in as its W beats arrive; one whose beats carry no strobe is never sent.
   typedef struct {
-    longint     key;
-    part_id_t   part;
-    line_addr_t lines[$];
+    longint key;
+    part_id_t part;
+    logic [2:0] size;
+    logic [AddrWidth-1:0] beat_addr[$];
+    int beat_request[$];
+    line_addr_t request_line[$];
+    halves_t request_halves[$];
+    int request_last_beat[$];
+    int beats_in;
+    int next_request;
   } txn_t;
 
   lnd_ref_model model;
@@ -54,6 +68,7 @@ module lnd_top_probes
   longint next_key = 1;
   txn_t read_txns[NumPorts][$];
   txn_t write_txns[NumPorts][$];
+  int request_flits[NumPorts];
 
   logic [NumPorts-1:0] req_valid;
   slice_idx_t req_slice[NumPorts];
@@ -96,84 +111,198 @@ module lnd_top_probes
     $display("ERROR: probe: %s (cycle %0d)", what, cycle);
   endfunction
 
-  // Lines a burst makes line requests for: each line once, or each beat of a FIXED burst
-  function automatic void burst_lines(logic [AddrWidth-1:0] addr, logic [7:0] len, logic [2:0] size,
-                                      logic [1:0] burst, output line_addr_t lines[$]);
+  // Byte lanes of a beat, from its lowest byte to the top of its size window
+  function automatic logic [StrbWidth-1:0] beat_lanes(logic [AddrWidth-1:0] addr, logic [2:0] size);
+    logic [StrbWidth-1:0] lanes;
+    int lower;
+    int upper;
+    lower = int'(addr % StrbWidth);
+    upper = int'(((addr >> size) << size) % StrbWidth) + (1 << size) - 1;
+    lanes = '0;
+    for (int lane = lower; lane <= upper; lane++) lanes[lane] = 1'b1;
+    return lanes;
+  endfunction
+
+  // Open a burst: beat addresses as AXI4 defines them, then its line requests. Beats in a row
+  // in one line form one request, so a WRAP inside one line makes one request and a WRAP over
+  // several lines that starts inside a line comes back to it with a second one. Every beat of
+  // a FIXED burst makes its own request.
+  function automatic void open_burst(logic [AddrWidth-1:0] addr, logic [7:0] len, logic [2:0] size,
+                                     logic [1:0] burst, bit write, output txn_t txn);
     logic [AddrWidth-1:0] aligned;
-    logic [AddrWidth-1:0] bytes;
-    logic [AddrWidth-1:0] first;
-    lines.delete();
+    logic [AddrWidth-1:0] wrap_bytes;
+    logic [AddrWidth-1:0] wrap_base;
+    logic [AddrWidth-1:0] address;
+    int request;
+    txn.size = size;
+    txn.beats_in = 0;
+    txn.next_request = 0;
     aligned = (addr >> size) << size;
-    bytes   = (AddrWidth'(len) + 1) << size;
-    if (burst == BurstFixed) begin
-      for (int beat = 0; beat <= int'(len); beat++)
-      lines.push_back(addr[AddrWidth-1:LineOffsetBits]);
-      return;
-    end
-    first = (burst == BurstWrap) ? (addr & ~(bytes - 1)) : aligned;
-    for (
-        logic [AddrWidth-1:0] line = first >> LineOffsetBits;
-        line <= (first + bytes - 1) >> LineOffsetBits;
-        line++
-    ) begin
-      lines.push_back(line_addr_t'(line));
-    end
+    wrap_bytes = (AddrWidth'(len) + 1) << size;
+    wrap_base = addr & ~(wrap_bytes - 1);
+    for (int beat = 0; beat <= int'(len); beat++) begin
+      case (burst)
+        BurstFixed: address = addr;
+        BurstWrap:
+        address = wrap_base + ((addr - wrap_base + (AddrWidth'(beat) << size)) & (wrap_bytes - 1));
+        default: address = (beat == 0) ? addr : aligned + (AddrWidth'(beat) << size);
+      endcase
+      txn.beat_addr.push_back(address);
 
-    // A WRAP burst that wraps back into its first line makes a second request there
-    if (burst == BurstWrap && addr != first && addr[LineOffsetBits-1:0] != '0) begin
-      lines.push_back(addr[AddrWidth-1:LineOffsetBits]);
+      // Start a request at a new line or at every FIXED beat
+      request = txn.request_line.size() - 1;
+      if (request < 0 || burst == BurstFixed ||
+          txn.request_line[request] != address[AddrWidth-1:LineOffsetBits]) begin
+        txn.request_line.push_back(address[AddrWidth-1:LineOffsetBits]);
+        txn.request_halves.push_back('0);
+        txn.request_last_beat.push_back(beat);
+        request++;
+      end
+      txn.request_last_beat[request] = beat;
+      txn.beat_request.push_back(request);
+
+      // A read names every half its beats touch
+      if (!write) txn.request_halves[request][address[LineOffsetBits-1]] = 1'b1;
     end
   endfunction
 
-  // Whether a line is in a list
-  function automatic int find_line(line_addr_t lines[$], line_addr_t line);
-    foreach (lines[index]) if (lines[index] == line) return index;
-    return -1;
+  // Whether a burst has nothing left to send: every request sent, or a write whose remaining
+  // requests have all their beats and no strobe
+  function automatic bit burst_done(bit write, txn_t txn);
+    if (!write) return txn.next_request >= txn.request_line.size();
+    if (txn.beats_in < txn.beat_addr.size()) return 1'b0;
+    for (int request = txn.next_request; request < txn.request_line.size(); request++) begin
+      if (txn.request_halves[request] != '0) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
-  // A line request on the link of a port: match it to the oldest transaction holding its line
-  function automatic void take_request(int port, bit write, req_flit_t flit, bit ends_request);
-    txn_t txns[$];
-    int found;
+  // Close finished bursts at the head of a port's queue
+  function automatic void close_done(int port, bit write);
+    if (write) begin
+      while (write_txns[port].size() > 0) begin
+        if (!burst_done(1'b1, write_txns[port][0])) break;
+        model.txn_end(write_txns[port][0].key);
+        void'(write_txns[port].pop_front());
+      end
+    end else begin
+      while (read_txns[port].size() > 0) begin
+        if (!burst_done(1'b0, read_txns[port][0])) break;
+        model.txn_end(read_txns[port][0].key);
+        void'(read_txns[port].pop_front());
+      end
+    end
+  endfunction
+
+  // A W beat belongs to the oldest write burst still short of beats
+  function automatic void take_w_beat(int port, logic [StrbWidth-1:0] strb);
+    txn_t txn;
+    int   beat;
+    int   request;
+    for (int index = 0; index < write_txns[port].size(); index++) begin
+      txn = write_txns[port][index];
+      if (txn.beats_in < txn.beat_addr.size()) begin
+        beat = txn.beats_in;
+        request = txn.beat_request[beat];
+        if ((strb & beat_lanes(txn.beat_addr[beat], txn.size)) != '0) begin
+          txn.request_halves[request][txn.beat_addr[beat][LineOffsetBits-1]] = 1'b1;
+        end
+        txn.beats_in++;
+        write_txns[port][index] = txn;
+        return;
+      end
+    end
+    fail($sformatf("port %0d W beat without an open write burst", port));
+  endfunction
+
+  // A flit on the request link must be the next request of the oldest open burst of its
+  // direction, with the line, halves, partition and mask of that burst
+  function automatic void take_flit(int port, req_flit_t flit);
+    txn_t txn;
+    bit write;
+    int request;
+    int flits;
+    int expected_beat;
     string where;
-    txns  = write ? write_txns[port] : read_txns[port];
+    write = flit.hdr.write;
     where = $sformatf("port %0d %s line %h", port, write ? "write" : "read", flit.hdr.line_addr);
-
-    // An older transaction whose remaining lines do not hold this one made no request for them
-    found = -1;
-    while (txns.size() > 0 && found < 0) begin
-      found = find_line(txns[0].lines, flit.hdr.line_addr);
-      if (found < 0) begin
-        model.txn_end(txns[0].key);
-        void'(txns.pop_front());
-      end
+    if (request_flits[port] > 0 && !write) begin
+      fail($sformatf("%s between the flits of a write", where));
     end
-    if (found < 0) begin
-      fail($sformatf("%s belongs to no open transaction", where));
-      store(port, write, txns);
+    close_done(port, write);
+    if ((write ? write_txns[port].size() : read_txns[port].size()) == 0) begin
+      fail($sformatf("%s belongs to no open burst", where));
       return;
     end
+    txn = write ? write_txns[port][0] : read_txns[port][0];
 
-    // Same epoch on every line request
-    model.txn_mask(txns[0].key, flit.hdr.mask, where);
-    if (flit.hdr.part != txns[0].part) begin
-      fail($sformatf(
-           "%s carries partition %0d, its transaction %0d", where, flit.hdr.part, txns[0].part));
-    end
-    if (ends_request) begin
-      line_requests++;
-      txns[0].lines.delete(found);
-      if (txns[0].lines.size() == 0) begin
-        model.txn_end(txns[0].key);
-        void'(txns.pop_front());
+    // Skip the requests of a write that carry no strobe
+    request = txn.next_request;
+    if (write) begin
+      while (request < txn.request_line.size() && txn.request_halves[request] == '0 &&
+             txn.beats_in > txn.request_last_beat[request]) begin
+        request++;
       end
     end
-    store(port, write, txns);
-  endfunction
+    if (request >= txn.request_line.size()) begin
+      fail($sformatf("%s after the last request of its burst", where));
+      return;
+    end
+    if (write && txn.beats_in <= txn.request_last_beat[request]) begin
+      fail($sformatf("%s sent before the last W beat of its line", where));
+    end
 
-  function automatic void store(int port, bit write, txn_t txns[$]);
-    if (write) write_txns[port] = txns;
-    else read_txns[port] = txns;
+    // Line, halves, epoch and partition of the expected request
+    if (flit.hdr.line_addr != txn.request_line[request]) begin
+      fail($sformatf(
+           "%s out of order, expected line %h (request %0d of its burst)",
+           where,
+           txn.request_line[request],
+           request
+           ));
+    end
+    if (flit.hdr.halves != txn.request_halves[request]) begin
+      fail($sformatf(
+           "%s carries halves %b, its beats give %b",
+           where,
+           flit.hdr.halves,
+           txn.request_halves[request]
+           ));
+    end
+    model.txn_mask(txn.key, flit.hdr.mask, where);
+    if (flit.hdr.part != txn.part) begin
+      fail($sformatf("%s carries partition %0d, its burst %0d", where, flit.hdr.part, txn.part));
+    end
+
+    // One flit per half carried, lowest half first, the last one marked
+    flits = 0;
+    expected_beat = -1;
+    for (int half = 0; half < BeatsPerLine; half++) begin
+      if (txn.request_halves[request][half]) begin
+        if (flits == request_flits[port]) expected_beat = half;
+        flits++;
+      end
+    end
+    if (int'(flit.beat) != expected_beat) begin
+      fail($sformatf(
+           "%s flit %0d carries beat %0d, expected %0d",
+           where,
+           request_flits[port],
+           flit.beat,
+           expected_beat
+           ));
+    end
+    request_flits[port]++;
+    if (flit.last != (!write || request_flits[port] == flits)) begin
+      fail($sformatf("%s flit %0d has last %0b", where, request_flits[port] - 1, flit.last));
+    end
+    if (!flit.last) return;
+    request_flits[port] = 0;
+    line_requests++;
+    txn.next_request = request + 1;
+    if (write) write_txns[port][0] = txn;
+    else read_txns[port][0] = txn;
+    close_done(port, write);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -181,40 +310,39 @@ module lnd_top_probes
       for (int p = 0; p < NumPorts; p++) begin
         read_txns[p].delete();
         write_txns[p].delete();
+        request_flits[p] = 0;
       end
     end else if (model != null) begin
       for (int p = 0; p < NumPorts; p++) begin
 
-        // Address handshakes open transactions
+        // Address handshakes open bursts
         if (s_axi_arvalid[p] && s_axi_arready[p]) begin
           txn_t txn;
+          open_burst(s_axi_araddr[p], s_axi_arlen[p], s_axi_arsize[p], s_axi_arburst[p], 1'b0, txn);
           txn.key  = next_key++;
           txn.part = part_id_t'(s_axi_aruser[p][PartIdxWidth-1:0]);
-          burst_lines(s_axi_araddr[p], s_axi_arlen[p], s_axi_arsize[p], s_axi_arburst[p],
-                      txn.lines);
           model.txn_begin(txn.key, txn.part, cycle_t'(cycle));
           read_txns[p].push_back(txn);
           transactions++;
         end
         if (s_axi_awvalid[p] && s_axi_awready[p]) begin
           txn_t txn;
+          open_burst(s_axi_awaddr[p], s_axi_awlen[p], s_axi_awsize[p], s_axi_awburst[p], 1'b1, txn);
           txn.key  = next_key++;
           txn.part = part_id_t'(s_axi_awuser[p][PartIdxWidth-1:0]);
-          burst_lines(s_axi_awaddr[p], s_axi_awlen[p], s_axi_awsize[p], s_axi_awburst[p],
-                      txn.lines);
           model.txn_begin(txn.key, txn.part, cycle_t'(cycle));
           write_txns[p].push_back(txn);
           transactions++;
         end
 
-        // Line requests on the request link
-        if (req_valid[p] && req_ready[p][req_slice[p]]) begin
-          if (req_flit[p].hdr.write) begin
-            take_request(p, 1'b1, req_flit[p], req_flit[p].last);
-          end else begin
-            take_request(p, 1'b0, req_flit[p], 1'b1);
-          end
+        // W beats fill in the halves of write requests
+        if (s_axi_wvalid[p] && s_axi_wready[p]) begin
+          take_w_beat(p, s_axi_wstrb[p]);
+          close_done(p, 1'b1);
         end
+
+        // Line requests on the request link
+        if (req_valid[p] && req_ready[p][req_slice[p]]) take_flit(p, req_flit[p]);
       end
 
       // Victims inside the mask of their request
@@ -236,6 +364,18 @@ module lnd_top_probes
     $display("probe: %0d transactions, %0d line requests, %0d allocations checked", transactions,
              line_requests, allocations);
     if (transactions > 0 && line_requests == 0) fail("no line request seen on any request link");
+    for (int p = 0; p < NumPorts; p++) begin
+      close_done(p, 1'b0);
+      close_done(p, 1'b1);
+      if (read_txns[p].size() > 0 || write_txns[p].size() > 0) begin
+        fail($sformatf(
+             "port %0d ends with %0d read and %0d write bursts short of line requests",
+             p,
+             read_txns[p].size(),
+             write_txns[p].size()
+             ));
+      end
+    end
   endfunction
 
 endmodule
