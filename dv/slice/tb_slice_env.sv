@@ -81,6 +81,18 @@ module tb_slice_env
   logic      [           1:0] m_axi_rresp;
   logic                       m_axi_rlast;
 
+  // Memory model side of the R and B hold stage
+  logic                       memory_rvalid;
+  logic                       memory_rready;
+  logic      [MemIdWidth-1:0] memory_rid;
+  logic      [ DataWidth-1:0] memory_rdata;
+  logic      [           1:0] memory_rresp;
+  logic                       memory_rlast;
+  logic                       memory_bvalid;
+  logic                       memory_bready;
+  logic      [MemIdWidth-1:0] memory_bid;
+  logic      [           1:0] memory_bresp;
+
   // Local reset for recovery after a hang
   logic                       local_rst_n;
   logic                       dut_rst_n;
@@ -163,10 +175,10 @@ module tb_slice_env
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (memory_bvalid),
+      .m_axi_bready (memory_bready),
+      .m_axi_bid    (memory_bid),
+      .m_axi_bresp  (memory_bresp),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid   (m_axi_arid),
@@ -176,13 +188,45 @@ module tb_slice_env
       .m_axi_arburst(m_axi_arburst),
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot (m_axi_arprot),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast)
+      .m_axi_rvalid (memory_rvalid),
+      .m_axi_rready (memory_rready),
+      .m_axi_rid    (memory_rid),
+      .m_axi_rdata  (memory_rdata),
+      .m_axi_rresp  (memory_rresp),
+      .m_axi_rlast  (memory_rlast)
   );
+
+  // R and B hold stage: passes the memory model through unless a test holds responses, and then
+  // takes them into a queue and hands them on when released
+  typedef struct packed {
+    logic [MemIdWidth-1:0] id;
+    logic [DataWidth-1:0]  data;
+    logic [1:0]            resp;
+    logic                  last;
+  } held_r_t;
+
+  typedef struct packed {
+    logic [MemIdWidth-1:0] id;
+    logic [1:0]            resp;
+  } held_b_t;
+
+  logic    r_stage_on;
+  logic    r_stage_valid;
+  held_r_t r_stage_beat;
+  logic    b_stage_on;
+  logic    b_stage_valid;
+  held_b_t b_stage_rsp;
+
+  assign m_axi_rvalid  = r_stage_on ? r_stage_valid : memory_rvalid;
+  assign m_axi_rid     = r_stage_on ? r_stage_beat.id : memory_rid;
+  assign m_axi_rdata   = r_stage_on ? r_stage_beat.data : memory_rdata;
+  assign m_axi_rresp   = r_stage_on ? r_stage_beat.resp : memory_rresp;
+  assign m_axi_rlast   = r_stage_on ? r_stage_beat.last : memory_rlast;
+  assign memory_rready = r_stage_on ? 1'b1 : m_axi_rready;
+  assign m_axi_bvalid  = b_stage_on ? b_stage_valid : memory_bvalid;
+  assign m_axi_bid     = b_stage_on ? b_stage_rsp.id : memory_bid;
+  assign m_axi_bresp   = b_stage_on ? b_stage_rsp.resp : memory_bresp;
+  assign memory_bready = b_stage_on ? 1'b1 : m_axi_bready;
 
   // Request as a test hands it over
   typedef struct {
@@ -240,6 +284,10 @@ module tb_slice_env
 
   // Knobs that tests set
   bit hold_drain[NumPorts];
+  bit hold_r;
+  bit hold_b;
+  int unsigned release_r_bursts;
+  int unsigned release_b_responses;
   int unsigned drain_stall_permille;
   int unsigned push_stall_permille;
 
@@ -247,8 +295,13 @@ module tb_slice_env
   open_t open_reads[int];
   open_t open_writes[int];
   longint unsigned done_cycle[int unsigned];
+  longint unsigned done_push_cycle[int unsigned];
   line_data_t done_data[int unsigned];
   bit done_error[int unsigned];
+
+  // Responses held back from the slice
+  held_r_t r_held[$];
+  held_b_t b_held[$];
 
   // Memory bus log
   bus_event_t ar_log[$];
@@ -500,7 +553,8 @@ module tb_slice_env
 
   function automatic void finish_request(open_t open, bit failed);
     done_cycle[open.id] = cycle;
-    done_data[open.id]  = open.data;
+    done_push_cycle[open.id] = open.push_cycle;
+    done_data[open.id] = open.data;
     done_error[open.id] = failed;
   endfunction
 
@@ -680,6 +734,35 @@ module tb_slice_env
     end
   endfunction
 
+  // Hold stage steps: take what the memory model presents, hand on the oldest when not held
+  function automatic void step_r_stage();
+    if (r_stage_on && r_stage_valid && m_axi_rready === 1'b1) begin
+      if (hold_r && r_held[0].last && release_r_bursts > 0) release_r_bursts--;
+      void'(r_held.pop_front());
+    end else if (r_stage_on && r_stage_valid) begin
+      error("RREADY low with a held beat presented");
+    end
+    if (r_stage_on && memory_rvalid === 1'b1) begin
+      r_held.push_back('{memory_rid, memory_rdata, memory_rresp, memory_rlast});
+    end
+    r_stage_valid <= r_held.size() > 0 && (!hold_r || release_r_bursts > 0);
+    r_stage_beat <= r_held.size() > 0 ? r_held[0] : '0;
+    r_stage_on <= hold_r || r_held.size() > 0;
+  endfunction
+
+  function automatic void step_b_stage();
+    if (b_stage_on && b_stage_valid && m_axi_bready === 1'b1) begin
+      if (hold_b && release_b_responses > 0) release_b_responses--;
+      void'(b_held.pop_front());
+    end else if (b_stage_on && b_stage_valid) begin
+      error("BREADY low with a held response presented");
+    end
+    if (b_stage_on && memory_bvalid === 1'b1) b_held.push_back('{memory_bid, memory_bresp});
+    b_stage_valid <= b_held.size() > 0 && (!hold_b || release_b_responses > 0);
+    b_stage_rsp <= b_held.size() > 0 ? b_held[0] : '0;
+    b_stage_on <= hold_b || b_held.size() > 0;
+  endfunction
+
   // Response queue drain toward the port
   function automatic bit drain(int port);
     if (rsp_fill[port] == 0 || hold_drain[port]) return 1'b0;
@@ -694,6 +777,14 @@ module tb_slice_env
       xbar_slice_req_valid  <= '0;
       xbar_slice_req        <= '0;
       xbar_slice_rsp_credit <= '0;
+      r_stage_on            <= 1'b0;
+      r_stage_valid         <= 1'b0;
+      r_stage_beat          <= '0;
+      b_stage_on            <= 1'b0;
+      b_stage_valid         <= 1'b0;
+      b_stage_rsp           <= '0;
+      r_held.delete();
+      b_held.delete();
 
       // Every VALID and READY output is low in reset
       if (cycle > 2 && ({m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_bready, m_axi_rready} !== '0
@@ -705,6 +796,8 @@ module tb_slice_env
       if (cycle % 1024 == 0) model.check_obligations(cycle, 4000);
       watch_memory();
       watch_wb_errors();
+      step_r_stage();
+      step_b_stage();
       for (int port = 0; port < NumPorts; port++) begin
         bit credit;
         step_queue(port);
@@ -868,7 +961,11 @@ module tb_slice_env
 
   task automatic quiet_knobs();
     drain_stall_permille = 0;
-    push_stall_permille  = 0;
+    push_stall_permille = 0;
+    hold_r = 1'b0;
+    hold_b = 1'b0;
+    release_r_bursts = 0;
+    release_b_responses = 0;
     for (int port = 0; port < NumPorts; port++) hold_drain[port] = 1'b0;
   endtask
 

@@ -957,6 +957,679 @@ function automatic void random_request(int port, line_addr_t line);
   else void'(send_write(port, line, rand_line(), rand_partial_strb(), mask, part, 1'b1));
 endfunction
 
+// A request's cycles from its push to its answer
+function automatic int latency_of(int unsigned id);
+  return int'(done_cycle[id] - done_push_cycle[id]);
+endfunction
+
+function automatic void expect_latency(int unsigned id, int limit, string what);
+  if (is_done(id)) begin
+    expect_true(latency_of(id) <= limit, $sformatf(
+                "%s took %0d cycles, at most %0d allowed", what, latency_of(id), limit));
+  end
+endfunction
+
+function automatic void expect_data(int unsigned id, line_data_t expected, string what);
+  if (is_done(id) && !done_error[id]) begin
+    expect_true(done_data[id] == expected, $sformatf(
+                "%s returned %h, expected %h", what, done_data[id], expected));
+  end
+endfunction
+
+function automatic line_data_t overlay(line_data_t base, line_data_t data, line_strb_t strb);
+  for (int index = 0; index < LineBytes; index++) begin
+    if (strb[index]) base[index*8+:8] = data[index*8+:8];
+  end
+  return base;
+endfunction
+
+function automatic int unsigned events_since(ref bus_event_t log[$], input longint unsigned since);
+  int unsigned count;
+  count = 0;
+  foreach (log[index]) if (log[index].cycle >= since) count++;
+  return count;
+endfunction
+
+// Wait until a log holds a number of events since a cycle
+task automatic wait_events(ref bus_event_t log[$], input longint unsigned since,
+                           input int unsigned count, input int timeout);
+  int waited;
+  waited = 0;
+  while (events_since(
+      log, since
+  ) < count && waited < timeout && !hung) begin
+    tick();
+    waited++;
+  end
+endtask
+
+// Wait for the cycle in which a B is presented, counted from a cycle on
+task automatic wait_b(longint unsigned since, int unsigned index, int timeout,
+                      output longint unsigned when);
+  int found;
+  wait_events(b_log, since, index + 1, timeout);
+  when  = 0;
+  found = 0;
+  foreach (b_log[slot]) begin
+    if (b_log[slot].cycle >= since) begin
+      if (found == index) when = b_log[slot].cycle;
+      found++;
+    end
+  end
+endtask
+
+// Reserved way: X and Y of one set take turns in a one-way mask before either fill returns
+task automatic test_reserved_way_sweep();
+  int unsigned rejects;
+  test_begin("reserved_way_sweep");
+  rejects = 0;
+  for (int latency = 0; latency <= 10; latency++) begin
+    for (int lag = 0; lag < 2; lag++) begin
+      line_addr_t x, y;
+      line_data_t x_dram, y_dram;
+      way_mask_t mask;
+      int unsigned ids[4];
+      int unsigned rewinds_before;
+      int set;
+      memory_fixed(latency);
+      set = rand_set();
+      x = fresh_line(set);
+      y = fresh_line(set);
+      x_dram = image.read_line(x);
+      y_dram = image.read_line(y);
+      mask = one_way(below(NumWays));
+      rewinds_before = rewinds[0] + rewinds[1];
+      tick();
+      ids[0] = send_read(0, x, BothHalves, mask, 3'd3);
+      ids[2] = send_read(0, x, BothHalves, mask, 3'd3);
+      tick(lag);
+      ids[1] = send_read(1, y, BothHalves, mask, 3'd3);
+      ids[3] = send_read(1, y, BothHalves, mask, 3'd3);
+      foreach (ids[index]) begin
+        run_wait(ids[index], "read of X or Y", 2000);
+        expect_latency(ids[index], 2000, $sformatf("latency %0d: read of X or Y", latency));
+      end
+      expect_data(ids[0], x_dram, "first read of X");
+      expect_data(ids[2], x_dram, "second read of X");
+      expect_data(ids[1], y_dram, "first read of Y");
+      expect_data(ids[3], y_dram, "second read of Y");
+      rejects += rewinds[0] + rewinds[1] - rewinds_before;
+    end
+  end
+  $display("%s: 22 cases done, %0d rejects of reads of X or Y", name, rejects);
+  test_end();
+endtask
+
+// Replay block: a read and a consume-once read of a dirty line from one queue
+task automatic test_dirty_read_then_consume();
+  localparam int Latency = 60;
+  int cases;
+  test_begin("dirty_read_then_consume");
+  memory_fixed(Latency);
+  cases = 0;
+  for (int variant = 0; variant < 2; variant++) begin
+    for (int offset = variant == 0 ? 0 : -6; offset <= (variant == 0 ? 3 : 6); offset++) begin
+      line_addr_t line;
+      line_data_t dram, written, dirty;
+      line_strb_t strb;
+      int unsigned write_id, read_id, consume_id, later_id, writes_before;
+      longint unsigned start, fill_ar, target;
+      bit ok;
+      line = fresh_line(rand_set());
+      dram = image.read_line(line);
+      written = rand_line();
+      strb = variant == 0 ? '1 : rand_partial_strb();
+      dirty = overlay(dram, written, strb);
+      tick();
+      start = cycle;
+      write_id = send_write(0, line, written, strb, AllWays);
+      if (variant == 0) begin
+
+        // Resident and dirty, then the two reads spaced by offset cycles
+        run_wait(write_id, "write making the line dirty");
+        wait_idle(3000, ok);
+        writes_before = image.writes_of(line);
+        read_id = send_read(0, line, BothHalves, AllWays);
+        tick(offset);
+        consume_id = send_read(0, line, BothHalves, AllWays, '0, 1'b1);
+      end else begin
+
+        // Dirty in the MSHR, with the fill's RVALID offset cycles from the read
+        writes_before = image.writes_of(line);
+        wait_event(ar_log, line, start, 500, fill_ar);
+        if (fill_ar == 0) begin
+          expect_true(1'b0, $sformatf("no fill read for a write miss to %h", line));
+          run_wait(write_id, "write miss");
+          continue;
+        end
+        target = longint'(fill_ar) + longint'(Latency) - longint'(offset);
+        if (target <= cycle + 1) target = cycle + 1;
+        until_cycle(target);
+        read_id = send_read(0, line, BothHalves, AllWays);
+        consume_id = send_read(0, line, BothHalves, AllWays, '0, 1'b1);
+      end
+      run_wait(write_id, "write of the line");
+      run_wait(read_id, "read of the dirty line");
+      run_wait(consume_id, "consume-once read behind it");
+      wait_idle(3000, ok);
+      expect_data(read_id, dirty, $sformatf("variant %0d offset %0d: read", variant, offset));
+      expect_data(consume_id, dirty, $sformatf(
+                  "variant %0d offset %0d: consume-once read", variant, offset));
+      expect_true(image.writes_of(line) == writes_before, $sformatf(
+                  "variant %0d offset %0d: the dropped line was written back", variant, offset));
+      later_id = send_read(1, line, BothHalves, AllWays);
+      run_wait(later_id, "read after the consume-once");
+      expect_data(later_id, dram, $sformatf(
+                  "variant %0d offset %0d: read after the drop", variant, offset));
+      cases++;
+    end
+  end
+  $display("%s: %0d cases done", name, cases);
+  test_end();
+endtask
+
+// AW order: a full and a partial write-back of one line, with the first AW held
+task automatic test_aw_order_sweep();
+  int cases;
+  test_begin("aw_order_sweep");
+  cases = 0;
+  for (int mode = 0; mode < 2; mode++) begin
+    for (int hold = 0; hold <= 20; hold++) begin
+      line_addr_t y, other;
+      line_data_t full_data, partial_data, expected;
+      line_strb_t strb;
+      way_mask_t  mask;
+      int unsigned first_id, second_id, read_id;
+      int waited;
+      int set;
+      bit ok;
+      memory_fixed(20);
+      set = rand_set();
+      y = fresh_line(set);
+      other = fresh_line(set);
+      mask = one_way(below(NumWays));
+      full_data = rand_line();
+      partial_data = rand_line();
+      strb = rand_partial_strb();
+      expected = overlay(full_data, partial_data, strb);
+
+      // Mode 1 makes Y dirty in a one-way mask, so a miss to another line evicts it
+      if (mode == 1) begin
+        first_id = send_write(0, y, full_data, '1, mask, 3'd3);
+        run_wait(first_id, "write making Y dirty");
+        wait_idle(3000, ok);
+      end
+      if (hold > 0) mem.aw_stall_permille = 1000;
+      tick();
+      if (mode == 0) first_id = send_write(0, y, full_data, '1, NoWays, 3'd4);
+      else first_id = send_read(0, other, BothHalves, mask, 3'd3);
+      second_id = send_write(0, y, partial_data, strb, NoWays, 3'd4);
+
+      // Hold AWREADY low for hold cycles after the first AWVALID
+      if (hold > 0) begin
+        waited = 0;
+        while (m_axi_awvalid !== 1'b1 && waited < 500) begin
+          tick();
+          waited++;
+        end
+        expect_true(m_axi_awvalid === 1'b1, "no write-back offered");
+        tick(hold);
+        mem.aw_stall_permille = 0;
+      end
+      run_wait(first_id, mode == 0 ? "full empty-mask write" : "miss evicting Y");
+      run_wait(second_id, "partial empty-mask write");
+      wait_idle(3000, ok);
+      expect_true(image.read_line(y) == expected, $sformatf(
+                  "mode %0d hold %0d: DRAM holds %h for %h, expected %h",
+                  mode,
+                  hold,
+                  image.read_line(
+                      y
+                  ),
+                  y,
+                  expected
+                  ));
+      read_id = send_read(1, y, BothHalves, NoWays, 3'd4);
+      run_wait(read_id, "empty-mask read back");
+      expect_data(read_id, expected, $sformatf("mode %0d hold %0d: read back", mode, hold));
+      cases++;
+    end
+  end
+  $display("%s: %0d cases done", name, cases);
+  test_end();
+endtask
+
+// B order: two write-backs of one line, a non-allocating read between their B responses
+task automatic test_b_order_read();
+  localparam int Latency = 50;
+  localparam int Spacing = 12;
+  int cases;
+  int between;
+  test_begin("b_order_read");
+  memory_fixed(Latency);
+  cases   = 0;
+  between = 0;
+  for (int mode = 0; mode < 3; mode++) begin
+    for (int offset = 0; offset < 8; offset++) begin
+      line_addr_t y, other;
+      line_data_t older, younger, expected;
+      line_strb_t strb;
+      way_mask_t  mask;
+      int unsigned id, first_id, second_id, read_id;
+      longint unsigned start, first_aw, first_b, second_b;
+      int set;
+      bit ok;
+      set = rand_set();
+      y = fresh_line(set);
+      other = fresh_line(set);
+      mask = one_way(below(NumWays));
+      older = rand_line();
+      younger = rand_line();
+      strb = mode == 2 ? rand_partial_strb() : '1;
+      expected = overlay(older, younger, strb);
+
+      // Mode 0 writes back a dirty victim first, modes 1 and 2 a full empty-mask write
+      if (mode == 0) begin
+        id = send_write(0, y, older, '1, mask, 3'd3);
+        run_wait(id, "write making Y dirty");
+        wait_idle(3000, ok);
+      end
+      tick();
+      start = cycle;
+      if (mode == 0) first_id = send_read(1, other, BothHalves, mask, 3'd3);
+      else first_id = send_write(0, y, older, '1, NoWays, 3'd4);
+      wait_event(aw_log, y, start, 500, first_aw);
+      if (first_aw == 0) begin
+        expect_true(1'b0, $sformatf("mode %0d: no first write-back of %h", mode, y));
+        run_wait(first_id, "first request");
+        continue;
+      end
+      until_cycle(longint'(first_aw) + longint'(Spacing));
+      second_id = send_write(0, y, younger, strb, NoWays, 3'd4);
+      run_wait(second_id, "second empty-mask write");
+
+      // Read between the two B responses, which come back in order about Latency cycles late
+      wait_b(start, 0, 500, first_b);
+      until_cycle(longint'(first_b) + 1 + longint'(offset));
+      read_id = send_read(2, y, BothHalves, NoWays, 3'd4);
+      run_wait(first_id, "first request");
+      run_wait(read_id, "empty-mask read between the B responses");
+      wait_b(start, 1, 500, second_b);
+      if (is_done(read_id) && done_push_cycle[read_id] < second_b) between++;
+      if (is_done(
+              second_id
+          ) && is_done(
+              read_id
+          ) && done_cycle[second_id] < done_push_cycle[read_id]) begin
+        expect_data(read_id, expected, $sformatf(
+                    "mode %0d offset %0d: read between the B responses", mode, offset));
+      end
+      wait_idle(3000, ok);
+      expect_true(image.read_line(y) == expected, $sformatf(
+                  "mode %0d offset %0d: DRAM does not hold the younger write of %h", mode, offset, y
+                  ));
+      cases++;
+    end
+  end
+  $display("%s: %0d cases done, %0d reads issued between the two B responses", name, cases,
+           between);
+  expect_true(between * 2 >= cases, "too few reads fell between the two B responses");
+  test_end();
+endtask
+
+// Same-set gap: two ports read one missing line 0 to 3 cycles apart
+task automatic test_same_set_gap();
+  int cases;
+  test_begin("same_set_gap");
+  memory_fixed(60);
+  cases = 0;
+  for (int kind = 0; kind < 2; kind++) begin
+    for (int gap = 0; gap <= 3; gap++) begin
+      for (int pair = 0; pair < 2; pair++) begin
+        line_addr_t line;
+        line_data_t dram;
+        way_mask_t  mask;
+        int unsigned first_id, second_id, reads_before;
+        longint unsigned start;
+        bit ok;
+        line = fresh_line(rand_set());
+        dram = image.read_line(line);
+        mask = kind == 0 ? AllWays : one_way(below(NumWays));
+        reads_before = image.reads_of(line);
+        tick();
+        start = cycle;
+        first_id = send_read(pair * 2, line, BothHalves, mask);
+        tick(gap);
+        second_id = send_read(pair * 2 + 1, line, BothHalves, mask);
+        run_wait(first_id, "first read of the missing line");
+        run_wait(second_id, "second read of the missing line");
+        wait_idle(3000, ok);
+        expect_true(image.reads_of(line) - reads_before == 1, $sformatf(
+                    "kind %0d gap %0d: %0d reads of %h at the memory, 1 expected",
+                    kind,
+                    gap,
+                    image.reads_of(
+                        line
+                    ) - reads_before,
+                    line
+                    ));
+        expect_true(reads_of_line(line, start) == 1, $sformatf(
+                    "kind %0d gap %0d: %0d ARs for %h", kind, gap, reads_of_line(line, start), line
+                    ));
+        expect_data(first_id, dram, $sformatf("kind %0d gap %0d: first read", kind, gap));
+        expect_data(second_id, dram, $sformatf("kind %0d gap %0d: second read", kind, gap));
+        cases++;
+      end
+    end
+  end
+  $display("%s: %0d cases done", name, cases);
+  test_end();
+endtask
+
+// Registered forward: a miss, then another line of its set 1 to 4 cycles later
+task automatic test_forward_same_set();
+  int cases;
+  test_begin("forward_same_set");
+  memory_fixed(60);
+  cases = 0;
+  for (int kind = 0; kind < 6; kind++) begin
+    for (int gap = 1; gap <= 4; gap++) begin
+      line_addr_t x, y, z;
+      line_data_t written;
+      line_strb_t strb;
+      way_mask_t  mask;
+      int unsigned miss_id, second_id, third_id, x_id, y_id;
+      int set;
+      set = rand_set();
+      x = fresh_line(set);
+      y = fresh_line(set);
+      z = fresh_line(set);
+      mask = one_way(below(NumWays));
+      written = rand_line();
+      strb = rand_partial_strb();
+      if (kind == 4) prime(2, y, AllWays & ~mask);
+      tick();
+      miss_id = send_read(0, x, BothHalves, mask, 3'd3);
+      tick(gap);
+      case (kind)
+        0: second_id = send_write(1, y, written, strb, NoWays, 3'd4);
+        1: second_id = send_read(1, y, BothHalves, NoWays, 3'd4);
+        2: second_id = send_read(1, y, BothHalves, AllWays);
+        3: second_id = send_write(1, y, written, strb, AllWays);
+        4: second_id = send_write(1, y, written, strb, AllWays);
+        default: second_id = send_read(1, y, BothHalves, mask, 3'd3);
+      endcase
+
+      // A later miss in the same way needs the reservation kept intact
+      third_id = send_read(3, z, BothHalves, mask, 3'd3);
+      run_wait(miss_id, "miss");
+      run_wait(second_id, "request to another line of the set");
+      run_wait(third_id, "miss to a third line of the set");
+      x_id = send_read(2, x, BothHalves, AllWays);
+      y_id = send_read(2, y, BothHalves, AllWays);
+      run_wait(x_id, "read back of X");
+      run_wait(y_id, "read back of Y");
+      if (kind == 0 || kind == 3 || kind == 4) begin
+        if (is_done(
+                second_id
+            ) && !done_error[second_id] && is_done(
+                y_id
+            ) && !done_error[y_id]) begin
+          expect_true(overlay(done_data[y_id], written, strb) == done_data[y_id], $sformatf(
+                      "kind %0d gap %0d: read back of %h lost the acknowledged write", kind, gap, y
+                      ));
+        end
+      end
+      cases++;
+    end
+  end
+  $display("%s: %0d cases done", name, cases);
+  test_end();
+endtask
+
+// Resources at issue: hits while every MSHR or eviction entry is held
+
+line_addr_t hit_lines[$];
+
+// Hits of one port, one at a time; the longest read and write latency
+task automatic hit_latency(int port, int rounds, output int read_worst, output int write_worst);
+  read_worst  = 0;
+  write_worst = 0;
+  for (int round = 0; round < rounds; round++) begin
+    line_addr_t  line;
+    line_strb_t  strb;
+    int unsigned id;
+    line = hit_lines[round%hit_lines.size()];
+    id   = send_read(port, line, 2'b01, AllWays);
+    run_wait(id, "read hit", 2000);
+    if (is_done(id) && latency_of(id) > read_worst) read_worst = latency_of(id);
+    strb = round % 2 == 0 ? granule_strb(below(GranulesPerLine / 2)) : byte_strb(below(StrbWidth));
+    id   = send_write(port, line, rand_line(), strb, AllWays);
+    run_wait(id, "write hit", 2000);
+    if (is_done(id) && latency_of(id) > write_worst) write_worst = latency_of(id);
+  end
+endtask
+
+// Wait until the hold stage has taken a number of fills or B responses
+task automatic wait_held(bit responses, int unsigned count);
+  int waited;
+  waited = 0;
+  while ((responses ? b_held.size() : r_held.size() / 2) < count && waited < 1000 && !hung) begin
+    tick();
+    waited++;
+  end
+endtask
+
+// Take every MSHR with held fills, or every eviction entry with held B responses
+task automatic occupy(bit evictions, int set_base, output longint unsigned since);
+  int unsigned count;
+  count = evictions ? NumEvict : NumMshrs;
+  since = cycle;
+  if (evictions) hold_b = 1'b1;
+  else hold_r = 1'b1;
+  for (int index = 0; index < count; index++) begin
+    line_addr_t line;
+    line = make_line((set_base + index) % SetsPerSlice, tag_next++);
+    if (evictions) begin
+      void'(send_write(1 + index % 3, line, rand_line(), rand_partial_strb(), NoWays, 3'd4));
+    end else begin
+      void'(send_read(1 + index % 3, line, BothHalves, 16'hFF00, 3'd2));
+    end
+  end
+  if (evictions) begin
+    wait_events(aw_log, since, count, 3000);
+    wait_held(1'b1, count);
+    expect_true(events_since(aw_log, since) == count && b_held.size() == count, $sformatf(
+                "%0d write-backs sent and %0d B held, %0d expected",
+                events_since(
+                    aw_log, since
+                ),
+                b_held.size(),
+                count
+                ));
+  end else begin
+    wait_events(ar_log, since, count, 3000);
+    wait_held(1'b0, count);
+    expect_true(events_since(ar_log, since) == count && r_held.size() == 2 * count, $sformatf(
+                "%0d fills requested and %0d beats held, %0d fills expected",
+                events_since(
+                    ar_log, since
+                ),
+                r_held.size(),
+                count
+                ));
+  end
+endtask
+
+task automatic release_all();
+  bit ok;
+  hold_r = 1'b0;
+  hold_b = 1'b0;
+  wait_idle(20000, ok);
+endtask
+
+task automatic test_resources_at_issue();
+  localparam int Slack = 4;
+  int base_read, base_write, read_worst, write_worst;
+  int set_base;
+  test_begin("resources_at_issue");
+  memory_fixed(10);
+  hit_lines.delete();
+  set_base = rand_set();
+  for (int index = 0; index < 8; index++) begin
+    hit_lines.push_back(fresh_line((set_base + 3 * index) % SetsPerSlice));
+    prime(0, hit_lines[index], 16'h00FF);
+  end
+
+  // Unloaded hit latency
+  tick(20);
+  hit_latency(0, 8, base_read, base_write);
+  $display("%s: unloaded hit latency %0d cycles for reads, %0d for writes", name, base_read,
+           base_write);
+
+  // Every MSHR or every eviction entry held, one more request waiting on port 1
+  for (int evictions = 0; evictions < 2; evictions++) begin
+    line_addr_t extra;
+    longint unsigned since;
+    int unsigned extra_id;
+    string what;
+    what = evictions != 0 ? "eviction entry" : "MSHR";
+    occupy(evictions != 0, set_base, since);
+    extra = fresh_line((set_base + 7) % SetsPerSlice);
+    if (evictions != 0) extra_id = send_write(1, extra, rand_line(), '1, NoWays, 3'd4);
+    else extra_id = send_read(1, extra, BothHalves, 16'hFF00, 3'd2);
+    tick(30);
+    hit_latency(0, 8, read_worst, write_worst);
+    $display("%s: with every %s held, hit latency %0d cycles for reads, %0d for writes", name,
+             what, read_worst, write_worst);
+    expect_true(
+        read_worst <= base_read + Slack, $sformatf(
+        "read hits took %0d cycles with every %s held, unloaded %0d", read_worst, what, base_read));
+    expect_true(
+        write_worst <= base_write + Slack, $sformatf(
+        "write hits took %0d cycles with every %s held, unloaded %0d", write_worst, what, base_write
+        ));
+    expect_true(!is_done(extra_id), $sformatf(
+                "request beyond the last %s finished while all were held", what));
+    release_all();
+    run_wait(extra_id, "request waiting for a free resource", 2000);
+
+    // The waiting request on port 0 itself gets the one resource released, then port 0 hits
+    begin
+      longint unsigned taken;
+      occupy(evictions != 0, set_base + 1, since);
+      extra = fresh_line((set_base + 5) % SetsPerSlice);
+      if (evictions != 0) extra_id = send_write(0, extra, rand_line(), '1, NoWays, 3'd4);
+      else extra_id = send_read(0, extra, BothHalves, 16'hFF00, 3'd2);
+      tick(50);
+      expect_true(!is_done(extra_id), $sformatf("port 0 request finished with every %s held", what
+                  ));
+      if (evictions != 0) begin
+        expect_true(writebacks_of_line(extra, since) == 0, "write-back sent without a free entry");
+        release_b_responses = 1;
+        wait_event(aw_log, extra, since, 1000, taken);
+      end else begin
+        expect_true(reads_of_line(extra, since) == 0, "fill requested without a free MSHR");
+        release_r_bursts = 1;
+        wait_event(ar_log, extra, since, 1000, taken);
+      end
+      expect_true(taken != 0, $sformatf("port 0 request never took the released %s", what));
+      tick(40);
+      expect_true(release_r_bursts == 0 && release_b_responses == 0,
+                  "released response not taken by the slice");
+      if (evictions != 0) wait_held(1'b1, NumEvict);
+      else wait_held(1'b0, NumMshrs);
+      expect_true(
+          (evictions != 0 ? b_held.size() : r_held.size() / 2) ==
+                  (evictions != 0 ? NumEvict : NumMshrs),
+          $sformatf("every %s is not held again after port 0 took the released one", what));
+      hit_latency(0, 8, read_worst, write_worst);
+      $display("%s: port 0 behind its own resource wait: hit latency %0d for reads, %0d for writes",
+               name, read_worst, write_worst);
+      expect_true(read_worst <= base_read + Slack, $sformatf(
+                  "port 0 read hits took %0d cycles after its wait for %s, unloaded %0d",
+                  read_worst,
+                  what,
+                  base_read
+                  ));
+      expect_true(write_worst <= base_write + Slack, $sformatf(
+                  "port 0 write hits took %0d cycles after its wait for %s, unloaded %0d",
+                  write_worst,
+                  what,
+                  base_write
+                  ));
+      release_all();
+      run_wait(extra_id, "port 0 request after the release", 2000);
+    end
+  end
+  test_end();
+endtask
+
+// Wake-up window: an empty-mask read of Y and a write of Y behind it, fill swept around the write
+task automatic test_wake_window_sweep();
+  localparam int Latency = 40;
+  int cases;
+  test_begin("wake_window_sweep");
+  memory_fixed(Latency);
+  cases = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int offset = -5; offset <= 5; offset++) begin
+      line_addr_t y;
+      line_data_t written;
+      line_strb_t strb;
+      way_mask_t  mask;
+      part_id_t   part;
+      int unsigned read_id, write_id, check_id;
+      longint unsigned start, fill_ar, target;
+      bit ok;
+      y = fresh_line(rand_set());
+      written = rand_line();
+      strb = kind == 0 ? '1 : kind == 1 ? rand_partial_strb() : byte_strb(below(StrbWidth));
+      mask = kind == 2 ? AllWays : NoWays;
+      part = kind == 2 ? 3'd0 : 3'd4;
+      tick();
+      start   = cycle;
+      read_id = send_read(1, y, BothHalves, NoWays, 3'd4);
+      wait_event(ar_log, y, start, 500, fill_ar);
+      if (fill_ar == 0) begin
+        expect_true(1'b0, $sformatf("no fill read for the empty-mask read of %h", y));
+        run_wait(read_id, "empty-mask read");
+        continue;
+      end
+
+      // RVALID rises Latency cycles after the AR handshake; the write issues the cycle after its
+      // push, so the fill lands offset cycles after the write's issue
+      target = longint'(fill_ar) + longint'(Latency) - longint'(offset) - 1;
+      if (target <= cycle + 1) target = cycle + 1;
+      until_cycle(target);
+      write_id = send_write(1, y, written, strb, mask, part);
+      wait_done(write_id, 200, ok);
+      expect_true(ok, $sformatf(
+                  "kind %0d offset %0d: write not acknowledged in 200 cycles", kind, offset));
+      expect_latency(write_id, 200, $sformatf("kind %0d offset %0d: write", kind, offset));
+      run_wait(read_id, "empty-mask read");
+      wait_idle(3000, ok);
+      if (kind != 2 && is_done(write_id) && !done_error[write_id]) begin
+        expect_true(overlay(image.read_line(y), written, strb) == image.read_line(y), $sformatf(
+                    "kind %0d offset %0d: DRAM lacks the empty-mask write to %h", kind, offset, y));
+      end
+      check_id = send_read(2, y, BothHalves, AllWays);
+      run_wait(check_id, "read back");
+      if (is_done(
+              write_id
+          ) && !done_error[write_id] && is_done(
+              check_id
+          ) && !done_error[check_id]) begin
+        expect_true(overlay(done_data[check_id], written, strb) == done_data[check_id], $sformatf(
+                    "kind %0d offset %0d: read back of %h lacks the write", kind, offset, y));
+      end
+      cases++;
+    end
+  end
+  $display("%s: %0d cases done", name, cases);
+  test_end();
+endtask
+
 // Run every test, or only those named by +test=NAME
 function automatic bit selected(string test);
   string only;
@@ -986,4 +1659,13 @@ task automatic run_tests();
   if (selected("random_errors")) test_random("random_errors", 4000, 200, 20, 20, 3, 24, 300, 100);
   if (selected("random_one_set")) test_random("random_one_set", 4000, 100, 0, 0, 1, 20, 200, 50);
   if (selected("random_few_lines")) test_random("random_few_lines", 4000, 100, 0, 0, 1, 3, 300, 50);
+  if (selected("reserved_way_sweep")) test_reserved_way_sweep();
+  if (selected("dirty_read_then_consume")) test_dirty_read_then_consume();
+  if (selected("aw_order_sweep")) test_aw_order_sweep();
+  if (selected("b_order_read")) test_b_order_read();
+  if (selected("same_set_gap")) test_same_set_gap();
+  if (selected("forward_same_set")) test_forward_same_set();
+  if (selected("resources_at_issue")) test_resources_at_issue();
+  if (selected("wake_window_sweep")) test_wake_window_sweep();
 endtask
+
