@@ -276,16 +276,17 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        X installs. Port 1 reads Y in the same way, and its miss evicts X before A's
        reads replay. A's replay misses and re-arms, evicting Y before B's read
        replays. The two MSHRs evict each other's line at every install.
-     - Slice test, one-way partition. Ports 0 and 1 each send two reads, to X and to
-       Y, before the first fill returns, with memory latency swept over 0 to 10
-       cycles. Every read must complete within 2,000 cycles, and a cover point must
-       see a miss rejected because the only victim has targets to replay.
+     - Slice test ``reserved_way_sweep``, one-way partition. Ports 0 and 1 each
+       send two reads, to X and to Y, before the first fill returns, with memory
+       latency swept over 0 to 10 cycles. Every read must complete within 2,000
+       cycles. The test prints how many misses were rejected, but no cover point
+       yet counts the rejections whose only victim has targets to replay.
    * - Replay block (message)
      - Port 0 reads X and misses. X installs, and the read waits to replay. Port 0
        reads X again with the same ID and hits. Port 1 writes X and hits. The first
        read replays and returns the new data, so the older read returns newer data
        than the younger one.
-     - Slice test. Port 0 reads X (ID 1) and misses. Around the fill, port 0 reads X
+     - Slice test ``ordered_reads_around_write``. Port 0 reads X (ID 1) and misses. Around the fill, port 0 reads X
        again with ID 1 and port 1 writes part of X, each swept over offsets of -4 to
        +8 cycles from the install. The two reads must return data in write order
        (old then old, old then new, or new then new), never new then old.
@@ -293,7 +294,7 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
      - Port 0 reads X and then sends a consume-once read of X with the same ID. The
        consume-once read hits before the first read's replay and drops the line. The
        first read then misses and is answered from DRAM after the drop.
-     - Top test. A dirty line X; port 0 reads X and sends a consume-once read of X
+     - Slice test ``dirty_read_then_consume``. A dirty line X; port 0 reads X and sends a consume-once read of X
        with the same ID right behind it, with the fill timed to land between them.
        The first read must return the dirty data, not the DRAM data.
    * - Re-arm (message)
@@ -301,15 +302,16 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        All three merge into MSHR A. X installs, the first read replays and hits, and
        the consume-once read replays, hits and drops the line. Port 0's read then
        replays, misses, finds its own MSHR and is rejected, and nothing wakes it.
-     - Slice test. A read, a consume-once read and a read of X from two ports, all
-       merged into one MSHR before the fill returns, and the same with a clean and
-       invalidate of X's partition timed to reach X's set between the install and
-       the last replay. Every read must complete, the last one with the DRAM data.
+     - Slice test ``consume_between_reads``. A read, a consume-once read and a
+       read of X from two ports, all merged into one MSHR before the fill returns.
+       Every read must complete, the last one with the DRAM data. The same case
+       with a clean and invalidate of X's partition waits for the maintenance
+       engine.
    * - AW order (message)
      - Port 1 writes the whole of Y and then part of Y, both non-allocating. The
        partial write's entry sends AW first and DRAM applies it. The older full-line
        entry then overwrites the partial bytes.
-     - Top test, empty-mask partition. A full-line write of Y, then a partial write
+     - Slice test ``aw_order_sweep`` and top test ``top_review3``, empty-mask partition. A full-line write of Y, then a partial write
        of Y, back to back, with AWREADY held low for the first AW for 0 to 20
        cycles. Also a dirty eviction of Y followed by the partial write. The DRAM
        image must hold the full line with the partial bytes over it.
@@ -318,7 +320,7 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        writes X in full, non-allocating (entry E1). DRAM writes E0 then E1, but E1's B
        is taken first, so E1 retires while E0 is live. A non-allocating read of X
        copies from E0 and returns the older data.
-     - Top test. Two write-backs of one line outstanding, with the memory model
+     - Slice test ``b_order_read``. Two write-backs of one line outstanding, with the memory model
        holding both B responses for 50 cycles and then returning them in order. A
        non-allocating read of the line issued between the two B responses must
        return the younger data.
@@ -326,7 +328,7 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
      - Ports 0 and 1 read the missing line X in consecutive cycles. The second lookup
        at S1 runs in the cycle the first allocates at S2, misses the new MSHR and
        allocates a second MSHR for X.
-     - Slice test. Two ports read one missing line in the same cycle and in
+     - Slice test ``same_set_gap``. Two ports read one missing line in the same cycle and in
        consecutive cycles. Exactly one AR must go to memory, and both reads must
        return the fill data.
    * - Registered forward (pipeline)
@@ -334,7 +336,7 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        non-allocating write of Y, reads the state RAM in the cycle the first slot
        writes it, sees way 0 unreserved and writes that stale entry back at S2. The
        reservation is lost.
-     - Slice test. A miss followed by a request to another line of the same set,
+     - Slice test ``forward_same_set``. A miss followed by a request to another line of the same set,
        issued in every slot from 1 to 4 cycles after it. The checker assertions
        (a reserved way has exactly one MSHR, one live allocation per way) must hold,
        and both requests must complete.
@@ -342,21 +344,21 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
      - Port 0 reads the missing line X and then writes part of X. The install issues
        at S0 in the cycle the write merges at S2. The install took the line buffer
        without the write's bytes but acknowledges the write, so the cache loses it.
-     - Slice test. A read miss of X, then a partial write of X swept so that its S2
+     - Slice test ``fill_install_sweep``. A read miss of X, then a partial write of X swept so that its S2
        falls from 2 cycles before to 2 cycles after the install's S0. A read of X
        afterwards must return the written bytes.
    * - Retirement forward (pipeline)
      - Port 1 writes part of Y, non-allocating, and then reads Y. The read matches
        the partial entry at S1, the entry's B arrives before the read reaches S2, and
        S2 uses the freed entry.
-     - Slice test. A dirty eviction and a partial non-allocating write of Y, each
+     - Slice test ``evict_b_sweep``. A dirty eviction and a partial non-allocating write of Y, each
        followed by a read of Y swept so the B falls on every cycle from the read's
        S0 to its S2. The read must return the written data.
    * - Resources at issue (pipeline)
      - Port 0's non-allocating read of X waits for DRAM in one MSHR, and port 1's read
        of X, about to be rejected, holds the reservation of the other. Port 0's read
        of the cached line Y then cannot issue, although it hits.
-     - Slice test. All MSHRs held by misses whose fills the memory model withholds,
+     - Slice test ``resources_at_issue``. All MSHRs held by misses whose fills the memory model withholds,
        and in a second run all eviction entries held by withheld B responses. Reads
        and writes that hit, from another port, must each complete within the
        unloaded hit latency plus 4 cycles.
@@ -365,7 +367,7 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        write's lookup at S1 finds that MSHR. The fill returns and the MSHR retires,
        waking the queues, before the write reaches S2. The write is then rejected and
        its queue sleeps with no wake-up to come.
-     - Slice test. An empty-mask read of Y and a write of Y right behind it from the
+     - Slice test ``wake_window_sweep``. An empty-mask read of Y and a write of Y right behind it from the
        same port, with memory latency swept so the fill lands on every cycle of the
        write's S0 to S2. The write must be acknowledged within 200 cycles.
 
