@@ -57,10 +57,15 @@ presented in the cycle it arrives, so an unloaded request does not pay for the
 queue. It is written into the queue in the same cycle, whether or not it is
 issued.
 
-The entries are held in a two-port RAM of ``InQueueDepth`` × 641 bits, read one
-cycle ahead at the next issue pointer. The RAM returns old data when the entry
-read is written in the same cycle, so the queue then takes the request from a
-copy of the last pushed request that the port's link keeps.
+The entries are held in a two-port RAM of ``InQueueDepth`` × 641 bits. The RAM
+always reads the entry after the issue pointer, or the oldest entry on a
+rewind, and a register holds the entry on show until it is issued. The source
+of the next entry (the arriving request, the copy of the last pushed request,
+the RAM or the held register) is chosen a cycle ahead, so that only the valid
+waits for the link and an issue never reaches the RAM address in its own
+cycle. The RAM returns old data when the entry read is written in the same
+cycle, so the queue then takes the request from the copy of the last pushed
+request that the port's link keeps.
 
 Response queues
 ---------------

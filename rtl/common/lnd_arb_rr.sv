@@ -10,21 +10,45 @@ module lnd_arb_rr #(
     output logic [NumReq-1:0] gnt
 );
 
-  logic [  NumReq-1:0] priority_q;
-  logic [2*NumReq-1:0] double_req;
-  logic [2*NumReq-1:0] double_gnt;
+  typedef logic [NumReq-1:0] req_vec_t;
+  typedef logic [2*NumReq-1:0] double_vec_t;
 
-  // Grant the first request at or after the priority pointer
-  assign double_req = {req, req};
-  assign double_gnt = double_req & ~(double_req -{{NumReq{1'b0}}, priority_q});
-  assign gnt = double_gnt[NumReq-1:0] | double_gnt[2*NumReq-1:NumReq];
+  req_vec_t    mask_q;
+  req_vec_t    mask_next;
+  double_vec_t double_req;
+  double_vec_t double_prefix;
+  double_vec_t double_first;
+  req_vec_t    masked_prefix;
+  req_vec_t    req_prefix;
+
+  // Set every bit at or above the lowest set bit, in log depth
+  function automatic double_vec_t prefix_or(double_vec_t vec);
+    double_vec_t acc;
+    acc = vec;
+    for (int shift = 1; shift < 2 * NumReq; shift *= 2) begin
+      acc = acc | (acc << shift);
+    end
+    return acc;
+  endfunction
+
+  // Grant the lowest request at or above the priority mask, else the lowest request. The
+  // masked requests sit below a second copy of all requests, so one search covers both.
+  // The mask holds the positions after the last grant, so an empty mask starts over at zero.
+  assign double_req = {req, req & mask_q};
+  assign double_prefix = prefix_or(double_req);
+  assign double_first = double_prefix & ~(double_prefix << 1);
+  assign gnt = double_first[NumReq-1:0] | double_first[2*NumReq-1:NumReq];
 
   // Move priority past the grant
+  assign masked_prefix = double_prefix[NumReq-1:0];
+  assign req_prefix = double_prefix[2*NumReq-1:NumReq];
+  assign mask_next = masked_prefix[NumReq-1] ? (masked_prefix << 1) : (req_prefix << 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      priority_q <= {{(NumReq - 1) {1'b0}}, 1'b1};
-    end else if (advance && |gnt) begin
-      priority_q <= {gnt[NumReq-2:0], gnt[NumReq-1]};
+      mask_q <= '1;
+    end else if (advance && |req) begin
+      mask_q <= mask_next;
     end
   end
 

@@ -174,14 +174,17 @@ module lnd_port_rob (
     start_idx = '0;
     for (int i = 0; i < RobEntries; i++) begin
       if (start_grant[i]) begin
-        start_idx = rob_idx_t'(unsigned'(i));
+        start_idx = start_idx | rob_idx_t'(unsigned'(i));
       end
     end
   end
 
   // Pick the next line to start from the RAM a cycle ahead and hold it until it starts.
   // Nothing else starts a picked line, so it stays ready. A line starting from the link is
-  // never picked in the same cycle, because its first half is not in the RAM yet.
+  // never picked in the same cycle, because its first half is not in the RAM yet. A picked
+  // line starts as soon as the sequencer is idle and the output buffer has room, so the load
+  // enable is taken from those alone rather than from the issue.
+  assign start_now = !seq_active_q && out_space;
   assign pick_used = start_now && pick_valid_q;
   assign pick_load = !pick_valid_q || pick_used;
 
@@ -219,7 +222,6 @@ module lnd_port_rob (
   assign have_ram = seq_active_q ? present_q[seq_idx_q][active_half] : pick_valid_q;
   assign have_arrive = seq_active_q ?
       (arrive_valid && (arrive_idx == seq_idx_q) && (arrive_half == active_half)) : start_bypass;
-  assign start_now = issue && !seq_active_q;
 
   // Keep room for every beat already issued
   assign out_space = (3'(out_count_q) + 3'(ram_pending_q)) < OutDepthCount;

@@ -203,6 +203,8 @@ module lnd_evict
   logic                         aw_load;
   evict_vec_t                   aw_load_sel;
   evict_idx_t                   aw_load_idx;
+  line_key_t                    aw_load_key;
+  mem_id_t                      aw_load_id;
   logic                         aw_valid_q;
   line_key_t                    aw_key_q;
   mem_id_t                      aw_id_q;
@@ -289,9 +291,8 @@ module lnd_evict
   // Pick an entry for AW
   assign aw_candidates = live_q & has_data_q & ~aw_loaded_q & ~order_wait_q;
   assign aw_slot_free = !aw_valid_q || m_axi_awready;
-  assign aw_load = aw_slot_free && (|aw_grant);
-  assign aw_load_sel = aw_load ? aw_grant : '0;
-  assign aw_load_idx = onehot_index(aw_grant);
+  assign aw_load = aw_slot_free && (|aw_candidates);
+  assign aw_load_sel = aw_slot_free ? aw_grant : '0;
 
   lnd_arb_rr #(
       .NumReq(NumEvict)
@@ -299,9 +300,23 @@ module lnd_evict
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (aw_candidates),
-      .advance(aw_load),
+      .advance(aw_slot_free),
       .gnt    (aw_grant)
   );
+
+  // Select the granted entry
+  always_comb begin
+    aw_load_idx = '0;
+    aw_load_key = '0;
+    aw_load_id  = '0;
+    for (int entry = 0; entry < NumEvict; entry++) begin
+      if (aw_grant[entry]) begin
+        aw_load_idx = aw_load_idx | evict_idx_t'(entry);
+        aw_load_key = aw_load_key | line_key_q[entry];
+        aw_load_id  = aw_load_id | awid_q[entry];
+      end
+    end
+  end
 
   // AW register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -314,8 +329,8 @@ module lnd_evict
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      aw_key_q   <= line_key_q[aw_load_idx];
-      aw_id_q    <= awid_q[aw_load_idx];
+      aw_key_q   <= aw_load_key;
+      aw_id_q    <= aw_load_id;
       aw_entry_q <= aw_load_idx;
     end
   end
@@ -436,7 +451,7 @@ module lnd_evict
     logic order_release;
     logic b_release;
 
-    assign order_release = aw_load && (aw_load_idx == order_idx_q[entry]);
+    assign order_release = aw_slot_free && aw_grant[order_idx_q[entry]];
     assign b_release = (|b_target) && (b_target_idx == b_wait_idx_q[entry]);
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -72,6 +72,9 @@ module lnd_mshr
   logic          [      NumMshrs-1:0] entry_dirty;
 
   logic          [      NumMshrs-1:0] op_sel;
+  logic          [      NumMshrs-1:0] install_offer_q;
+  logic          [      NumMshrs-1:0] replay_offer_q;
+  logic          [      NumMshrs-1:0] ar_offer_q;
   logic          [      NumMshrs-1:0] install_take_sel;
   logic          [      NumMshrs-1:0] replay_take_sel;
   logic          [      NumMshrs-1:0] ar_grant_sel;
@@ -89,14 +92,14 @@ module lnd_mshr
   logic                               install_load;
   logic          [      NumMshrs-1:0] install_req;
   logic          [      NumMshrs-1:0] install_gnt;
-  mshr_idx_t                          install_gnt_idx;
+  mshr_install_t                      install_next;
 
   logic                               replay_valid_q;
   mshr_replay_t                       replay_q;
   logic                               replay_load;
   logic          [      NumMshrs-1:0] replay_req;
   logic          [      NumMshrs-1:0] replay_gnt;
-  mshr_idx_t                          replay_gnt_idx;
+  mshr_replay_t                       replay_next;
 
   logic                               ar_valid_q;
   mshr_idx_t                          ar_idx_q;
@@ -104,10 +107,12 @@ module lnd_mshr
   logic                               ar_load;
   logic          [      NumMshrs-1:0] ar_req;
   logic          [      NumMshrs-1:0] ar_gnt;
-  mshr_idx_t                          ar_gnt_idx;
+  mshr_idx_t                          ar_next_idx;
+  line_addr_t                         ar_next_addr;
 
   logic          [      NumMshrs-1:0] copy_gnt;
   mshr_idx_t                          copy_gnt_idx;
+  evict_idx_t                         copy_gnt_evict_idx;
 
   // Encode a one-hot vector
   function automatic mshr_idx_t encode(logic [NumMshrs-1:0] onehot);
@@ -128,7 +133,7 @@ module lnd_mshr
           (tag_mshr_op_s2.op != MshrOpNone);
       install_take_sel[i] = tag_mshr_install_take_s0 && (install_q.idx == mshr_idx_t'(i));
       replay_take_sel[i] = tag_mshr_replay_take_s0 && (replay_q.idx == mshr_idx_t'(i));
-      ar_grant_sel[i] = ar_valid_q && evict_mshr_ar_ready && (ar_idx_q == mshr_idx_t'(i));
+      ar_grant_sel[i] = evict_mshr_ar_ready && ar_offer_q[i];
       copy_grant_sel[i] = copy_gnt[i];
       r_sel[i] = evict_mshr_r_valid && (evict_mshr_r_id == mshr_idx_t'(i));
       copy_sel[i] = evict_mshr_copy_valid && (evict_mshr_copy_mshr == mshr_idx_t'(i));
@@ -220,9 +225,11 @@ module lnd_mshr
   assign mshr_tag_read_head_s2 = entry_head[tag_mshr_read_idx_s2];
   assign mshr_tag_read_last_s2 = entry_last[tag_mshr_read_idx_s2];
 
-  // Offer one install, held until the pipeline takes it
+  // Offer one install, held until the pipeline takes it. The arbiter passes over the entry on
+  // offer, kept one-hot, even when it is not taken, so that the take only enables the slot
+  // register.
   assign install_load = !install_valid_q || tag_mshr_install_take_s0;
-  assign install_req = entry_install_req & ~install_take_sel;
+  assign install_req = entry_install_req & ~install_offer_q;
 
   lnd_arb_rr #(
       .NumReq(NumMshrs)
@@ -234,18 +241,27 @@ module lnd_mshr
       .gnt    (install_gnt)
   );
 
-  assign install_gnt_idx = encode(install_gnt);
+  always_comb begin
+    install_next = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (install_gnt[i]) begin
+        install_next.idx       = install_next.idx | mshr_idx_t'(i);
+        install_next.line_addr = install_next.line_addr | entry_line_addr[i];
+        install_next.way       = install_next.way | entry_way[i];
+        install_next.part      = install_next.part | entry_part[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       install_valid_q <= 1'b0;
+      install_offer_q <= '0;
       install_q       <= '0;
     end else if (install_load) begin
-      install_valid_q     <= |install_req;
-      install_q.idx       <= install_gnt_idx;
-      install_q.line_addr <= entry_line_addr[install_gnt_idx];
-      install_q.way       <= entry_way[install_gnt_idx];
-      install_q.part      <= entry_part[install_gnt_idx];
+      install_valid_q <= |install_req;
+      install_offer_q <= install_gnt;
+      install_q       <= install_next;
     end
   end
 
@@ -254,7 +270,7 @@ module lnd_mshr
 
   // Offer one replay, held until the pipeline takes it
   assign replay_load = !replay_valid_q || tag_mshr_replay_take_s0;
-  assign replay_req = entry_replay_req & ~replay_take_sel;
+  assign replay_req = entry_replay_req & ~replay_offer_q;
 
   lnd_arb_rr #(
       .NumReq(NumMshrs)
@@ -266,21 +282,30 @@ module lnd_mshr
       .gnt    (replay_gnt)
   );
 
-  assign replay_gnt_idx = encode(replay_gnt);
+  always_comb begin
+    replay_next = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (replay_gnt[i]) begin
+        replay_next.idx        = replay_next.idx | mshr_idx_t'(i);
+        replay_next.line_addr  = replay_next.line_addr | entry_line_addr[i];
+        replay_next.way        = replay_next.way | entry_way[i];
+        replay_next.allocating = replay_next.allocating | entry_allocating[i];
+        replay_next.fill_err   = replay_next.fill_err | entry_fill_err[i];
+        replay_next.last       = replay_next.last | entry_last[i];
+        replay_next.target     = replay_next.target | entry_head[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_valid_q <= 1'b0;
+      replay_offer_q <= '0;
       replay_q       <= '0;
     end else if (replay_load) begin
-      replay_valid_q      <= |replay_req;
-      replay_q.idx        <= replay_gnt_idx;
-      replay_q.line_addr  <= entry_line_addr[replay_gnt_idx];
-      replay_q.way        <= entry_way[replay_gnt_idx];
-      replay_q.allocating <= entry_allocating[replay_gnt_idx];
-      replay_q.fill_err   <= entry_fill_err[replay_gnt_idx];
-      replay_q.last       <= entry_last[replay_gnt_idx];
-      replay_q.target     <= entry_head[replay_gnt_idx];
+      replay_valid_q <= |replay_req;
+      replay_offer_q <= replay_gnt;
+      replay_q       <= replay_next;
     end
   end
 
@@ -289,7 +314,7 @@ module lnd_mshr
 
   // Send fill reads, each held until accepted
   assign ar_load = !ar_valid_q || evict_mshr_ar_ready;
-  assign ar_req = entry_ar_req & ~ar_grant_sel;
+  assign ar_req = entry_ar_req & ~ar_offer_q;
 
   lnd_arb_rr #(
       .NumReq(NumMshrs)
@@ -301,17 +326,28 @@ module lnd_mshr
       .gnt    (ar_gnt)
   );
 
-  assign ar_gnt_idx = encode(ar_gnt);
+  always_comb begin
+    ar_next_idx  = '0;
+    ar_next_addr = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (ar_gnt[i]) begin
+        ar_next_idx  = ar_next_idx | mshr_idx_t'(i);
+        ar_next_addr = ar_next_addr | entry_line_addr[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
+      ar_offer_q <= '0;
       ar_idx_q   <= '0;
       ar_addr_q  <= '0;
     end else if (ar_load) begin
       ar_valid_q <= |ar_req;
-      ar_idx_q   <= ar_gnt_idx;
-      ar_addr_q  <= entry_line_addr[ar_gnt_idx];
+      ar_offer_q <= ar_gnt;
+      ar_idx_q   <= ar_next_idx;
+      ar_addr_q  <= ar_next_addr;
     end
   end
 
@@ -330,9 +366,19 @@ module lnd_mshr
       .gnt    (copy_gnt)
   );
 
-  assign copy_gnt_idx = encode(copy_gnt);
+  always_comb begin
+    copy_gnt_idx       = '0;
+    copy_gnt_evict_idx = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (copy_gnt[i]) begin
+        copy_gnt_idx       = copy_gnt_idx | mshr_idx_t'(i);
+        copy_gnt_evict_idx = copy_gnt_evict_idx | entry_evict_idx[i];
+      end
+    end
+  end
+
   assign mshr_evict_copy_valid = |entry_copy_req;
-  assign mshr_evict_copy_idx = entry_evict_idx[copy_gnt_idx];
+  assign mshr_evict_copy_idx = copy_gnt_evict_idx;
   assign mshr_evict_copy_mshr = copy_gnt_idx;
 
   // Pin the eviction entry a miss copies from

@@ -32,15 +32,27 @@ module lnd_xbar_in_queue
     logic [IdxWidth-1:0] idx;
   } queue_ptr_t;
 
+  // Where the presented entry comes from
+  typedef enum logic [1:0] {
+    SourceArrival,
+    SourceLastPush,
+    SourceStore,
+    SourceHead
+  } source_e;
+
   queue_ptr_t write_ptr_q;
   queue_ptr_t issue_ptr_q;
   queue_ptr_t commit_ptr_q;
   queue_ptr_t write_ptr_next;
   queue_ptr_t issue_ptr_next;
+  queue_ptr_t issue_ptr_step;
+  logic [IdxWidth-1:0] read_idx;
+  logic read_en;
   logic [CountWidth-1:0] reserved_q;
-  logic forward_q;
+  source_e source_q;
+  source_e source_d;
+  line_req_t head_q;
   logic waiting_none;
-  logic bypass;
   logic issue_take;
   line_req_t store_req;
 
@@ -68,30 +80,41 @@ module lnd_xbar_in_queue
 
   assign queue_link_space = (reserved_q < DepthCount);
 
-  // Present the entry at the issue pointer, or the arriving one when none waits
-  assign waiting_none = (issue_ptr_q == write_ptr_q);
-  assign bypass = waiting_none && link_queue_push;
+  // Present the entry at the issue pointer, or the arriving one when none waits. The
+  // source is chosen a cycle ahead, so that only the valid waits for the link.
+  assign waiting_none = (source_q == SourceArrival);
   assign xbar_slice_req_valid = !waiting_none || link_queue_push;
 
   always_comb begin
-    if (bypass) begin
+    if (source_q == SourceArrival) begin
       xbar_slice_req = link_queue_req;
-    end else if (forward_q) begin
+    end else if (source_q == SourceLastPush) begin
       xbar_slice_req = link_queue_req_prev;
-    end else begin
+    end else if (source_q == SourceStore) begin
       xbar_slice_req = store_req;
+    end else begin
+      xbar_slice_req = head_q;
+    end
+  end
+
+  // Keep the presented entry for a cycle without issue. The enable is taken from the source
+  // alone, not the valid, which is late; an entry copied while none is valid is never shown.
+  always_ff @(posedge clk) begin
+    if (source_q != SourceHead) begin
+      head_q <= xbar_slice_req;
     end
   end
 
   // Let a rewind win over an issue in the same cycle
   assign issue_take = slice_xbar_req_issue && xbar_slice_req_valid;
   assign write_ptr_next = link_queue_push ? step(write_ptr_q) : write_ptr_q;
+  assign issue_ptr_step = step(issue_ptr_q);
 
   always_comb begin
     if (slice_xbar_req_rewind) begin
       issue_ptr_next = commit_ptr_q;
     end else if (issue_take) begin
-      issue_ptr_next = step(issue_ptr_q);
+      issue_ptr_next = issue_ptr_step;
     end else begin
       issue_ptr_next = issue_ptr_q;
     end
@@ -116,13 +139,29 @@ module lnd_xbar_in_queue
     end
   end
 
-  // The RAM returns old data for a slot written in the read cycle, so that
-  // slot is taken from the link's copy of the last pushed request instead.
+  // Read the entry after the issue pointer, or the oldest one on a rewind, so that the
+  // issue never reaches the RAM in its own cycle
+  assign read_idx = slice_xbar_req_rewind ? commit_ptr_q.idx : issue_ptr_step.idx;
+  assign read_en  = slice_xbar_req_rewind || (!waiting_none && (issue_ptr_step != write_ptr_next));
+
+  // Present the read next cycle only if the pointer moves. The RAM returns old data for a
+  // slot written in the read cycle, so that slot is taken from the link's copy of the last
+  // pushed request instead.
+  always_comb begin
+    if (issue_ptr_next == write_ptr_next) begin
+      source_d = SourceArrival;
+    end else if (slice_xbar_req_rewind || issue_take) begin
+      source_d = (link_queue_push && (read_idx == write_ptr_q.idx)) ? SourceLastPush : SourceStore;
+    end else begin
+      source_d = SourceHead;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forward_q <= 1'b0;
+      source_q <= SourceArrival;
     end else begin
-      forward_q <= link_queue_push && (issue_ptr_next.idx == write_ptr_q.idx);
+      source_q <= source_d;
     end
   end
 
@@ -135,8 +174,8 @@ module lnd_xbar_in_queue
       .wr_en  (link_queue_push),
       .wr_addr(write_ptr_q.idx),
       .wr_data(link_queue_req),
-      .rd_en  (issue_ptr_next != write_ptr_next),
-      .rd_addr(issue_ptr_next.idx),
+      .rd_en  (read_en),
+      .rd_addr(read_idx),
       .rd_data(store_req)
   );
 
