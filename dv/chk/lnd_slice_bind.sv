@@ -99,3 +99,10 @@ bind lnd_mshr lnd_mshr_chk u_lnd_mshr_chk (
     .r_valid          (evict_mshr_r_valid),
     .r_id             (evict_mshr_r_id)
 );
+
+bind lnd_mshr_entry lnd_mshr_entry_chk u_lnd_mshr_entry_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .phase(phase_q),
+    .busy (busy_q)
+);

@@ -12,6 +12,7 @@ dv/chk/lnd_evict_chk.sv
 dv/chk/lnd_slice_chk.sv
 dv/chk/lnd_tag_pipe_chk.sv
 dv/chk/lnd_mshr_chk.sv
+dv/chk/lnd_mshr_entry_chk.sv
 dv/chk/lnd_common_bind.sv
 dv/chk/lnd_mem_bind.sv
 dv/chk/lnd_slice_bind.sv
