@@ -79,10 +79,13 @@ parentheses) or by `make synth`, on the RTL of this release.
 | Worst setup slack of one slice at 1024 sets, slow corner, 2.604 ns, by the synthesis layout estimate | at least 0 | +0.1 ps (ideal clock without buffering: -34.8 ps) | `make synth SYNTH_TOP=lnd_slice` |
 | Worst setup slack of the whole block at 1024 sets, same conditions | at least 0 | +16 ps (ideal clock without buffering: -507 ps) | `make synth` |
 
-The protocol models (`make model`) explore 1,132,334 states (message model)
-and 5,237,257 states (pipeline model) without error, in about two minutes
-each on an idle machine. `make lint test elab` took 13 minutes on 8 cores,
-most of it building the Verilator models of the top-level testbench.
+The protocol models (`make model`) explore 1,132,334 states (message model,
+107 s) and 5,237,257 states (pipeline model, 78 s) without error, and each of
+the 13 copies with one rule left out finds its counterexample. `bash .ci/run`
+took 23 minutes on 8 cores from a clean clone, of which `make lint test elab`
+took 13 (most of it building the Verilator models of the top-level
+testbench) and `make mutants` the rest, with 29 mutants killed and m18 proved
+equivalent.
 
 ## Known issues
 
