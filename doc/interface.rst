@@ -384,22 +384,181 @@ an older write-back of the same line has not sent its own. Read data may
 return in any order across IDs. Write-backs are sent on channels that never
 wait for reads.
 
-Maintenance and prefill
------------------------
+Maintenance
+-----------
 
-The maintenance engine, the frame-boundary reclaim and the stash prefill
-engine are not in this release, and their registers are reserved. These rules
-are fixed for them now, because the tests are written against them.
+A maintenance command cleans, invalidates, or cleans and invalidates one
+scope: every line owned by a partition (the partition whose miss allocated
+the line), in any way, or every line whose address lies in an inclusive
+range. Clean writes each dirty line of the scope to DRAM and keeps it, clean.
+Invalidate removes each line of the scope and writes a dirty one to DRAM
+first, so a dirty line is never dropped by a command. You start a command by
+writing ``MAINT_CMD`` (see the register map). Commands run one at a time.
 
-- A maintenance command, a reclaim or a prefill written before every slice has
-  finished its clear after reset waits until the clear is done.
-- A flush or clean reports done only when every line of its scope that was
-  dirty when it started is in DRAM. This includes lines that ordinary misses
-  evicted meanwhile: a walker is done when its last set is walked and every
-  eviction buffer entry that was live at that moment has received its B.
-- A prefill line is finished when it hits, meets the line in an MSHR, or its
-  MSHR retires, whether the fill succeeded or failed. A failed fill sets the
-  prefill error status. A descriptor whose mask snapshot is empty finishes
-  without fetching.
+The command walks every set of every slice once, the four slices together,
+while traffic goes on. A line is affected when it is in scope at the moment
+the walk reaches its set. Lines that are installed, or written and made
+dirty, in a set after the walk passed it are not affected, and neither is a
+line that is in an MSHR waiting for its fill. A line that is installed but
+whose MSHR still serves merged requests is handled like any other line: a
+clean writes it back and keeps it, an invalidate removes it, and the request
+still waiting on it fetches the line again.
+
+A command is done when every slice has walked all its sets and every
+write-back that was in that slice's eviction buffer at the end of its walk
+has received its B response, whatever started the write-back. Then
+``STATUS.MAINT_BUSY`` clears and ``IRQ_STATUS.MAINT_DONE`` is set. At that
+point every line of the scope that was dirty when the command was accepted is
+in DRAM, unless a write made it dirty again after the walk passed its set,
+and a line invalidated by the command reads from DRAM. If any write-back of
+the block got a BRESP other than OKAY between the acceptance of the command
+and its done, ``IRQ_STATUS.MAINT_ERR`` is set in the same cycle as
+``MAINT_DONE``, because a line of the scope may then be in neither the cache
+nor DRAM. The error is also logged as every write-back error is.
+
+Requests that meet a walk on one line are ordered in the line's slice like
+any other requests, and the data a read returns is never changed by a
+command. A read that follows an invalidate of its line in line order fetches
+the line from DRAM, which holds every write-back the cache started before the
+read. A write that follows a clean of its line makes the line dirty again.
+
+A command takes at most one tag-pipeline slot in four of its slice while port
+requests are waiting there, and any slot that nothing else wants. A flush of
+one partition in an idle slice of 1,024 sets therefore walks in about 1,030
+cycles, plus the time to write its dirty lines back.
+
+A command written while ``STATUS.MAINT_BUSY`` is set is refused with
+PSLVERR and changes nothing. A command written before every slice has
+finished its clear after reset is accepted and waits for the clear.
+
+Reclaim
+-------
+
+Each partition has a reclaim bit in ``SHADOW_RECLAIM``. At a commit, every
+partition whose reclaim bit is set and whose new mask lacks ways of its old
+active mask has those ways reclaimed: every line in them that the partition
+owns is written back if dirty and invalidated. Lines of other partitions in
+those ways, and the partition's lines in the ways it keeps, are untouched.
+Ways a partition loses without its reclaim bit keep its lines, which stay
+hittable until they are evicted.
+
+A reclaim is queued at the commit and runs as a walk like an invalidate
+command. Reclaims queued by several commits before the first of them starts
+are merged into one walk, which takes, for each partition, every way it lost
+in any of those commits. A queued reclaim waits for a running command and
+starts before any later command, and ``STATUS.MAINT_BUSY`` stays set while
+it is queued, so a command written meanwhile is refused. When the walk is
+done, ``IRQ_STATUS.RECLAIM_DONE`` is set, with ``MAINT_ERR`` under the same
+rule as a command.
+
+A transaction whose address handshake came before the commit keeps its old
+mask, so it can still allocate in a way its partition lost. If it does so
+after the reclaim walked that set, its line stays until it is evicted.
+
+When a commit shrinks the mask of a partition while a command on that
+partition is walking, the command still covers every line the partition
+owns, in every way, and the reclaim of the lost ways runs after it.
+
+Stash prefill
+-------------
+
+A prefill descriptor names a first line, a number of lines and a partition.
+You write ``PF_BASE_LO`` and ``PF_BASE_HI``, then ``PF_CTRL``, which queues
+the descriptor. The queue holds four descriptors, and a ``PF_CTRL`` write
+while it is full, or with ``LINES`` zero, is refused with PSLVERR and queues
+nothing. Descriptors are taken in queue order, and a descriptor's range must
+not run past the top of the address space.
+
+The engine sends each line of the descriptor to its slice as a prefill
+request. In the cycle a line is sent it takes the active mask of the
+descriptor's partition, so each line has exactly one epoch, and a commit
+during a long descriptor applies to its remaining lines. A prefill request is
+ordered in its slice like a port request and has these outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - The active mask is empty when the line is sent
+     - Nothing is sent. The line is finished.
+   * - The line is in the cache
+     - Nothing changes, a dirty line stays dirty and its replacement state
+       is kept. The line is finished.
+   * - The line is in an MSHR
+     - Nothing changes. The line is finished.
+   * - Otherwise
+     - The line is allocated in the mask it was sent with, like a read
+       miss, and fetched. It is finished when the fill is installed or has
+       failed.
+
+A prefill never changes the data any read returns. The engine holds at most
+8 prefill lines unfinished in each slice, and a slice at that limit does not
+hold back the lines of the other slices. A descriptor is done when all its
+lines are finished, and descriptors are done in queue order. Each one sets
+``IRQ_STATUS.PREFILL_DONE``, and if a fill of any of its lines got a read
+error it also sets ``PREFILL_ERR`` in the same cycle. A failed fill installs
+nothing, so a later read of the line fetches it again. A descriptor queued
+before every slice has finished its clear after reset waits for the clear.
+
+Data errors
+-----------
+
+The data array keeps a SECDED code for each 64-bit granule. A single-bit
+error is corrected on every read and counted in ``ECC_CORR_COUNT``, once for
+each data array read that corrected at least one granule. The stored bits
+are not repaired. An uncorrectable error is handled by the kind of access
+that found it, logged with its line address and kind in the ECC error log,
+and raises ``IRQ_STATUS.ECC_ERR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Outcome
+   * - A read, hit or replayed after a fill
+     - SLVERR on each R beat that holds a bad granule. The line stays in the
+       cache as it is.
+   * - A write-back of a dirty line, by an eviction, a command or a reclaim
+     - The line is written to DRAM as it was read, with the stored data
+       bits of the bad granule uncorrected, because the memory side has no
+       poison. A later read of the line from DRAM returns those bytes with
+       OKAY. The log is the only record.
+   * - A partial write over a bad granule
+     - The granule is written back with a code that keeps it uncorrectable,
+       and the write's B is SLVERR.
+
+The log keeps the first error since it was last cleared and counts every
+error. When several slices report an error in the same cycle, the
+lowest-numbered slice's address is kept. Writing 1 to ``IRQ_STATUS.ECC_ERR``
+clears the log. An error that is reported in the cycle of that write starts
+the new log.
+
+Counters
+--------
+
+``OCCUPANCY``\ *n* is the number of lines in the cache owned by partition
+*n*. Each slice keeps its own count exactly: it rises when a miss of the
+partition installs a line, and falls when a line of the partition leaves by
+eviction, by an invalidating command or reclaim, or by a consume-once read.
+A read returns the sum of the four slices in that cycle. The counts are zero
+after reset and cannot be written.
+
+``HIT_COUNT``\ *n* counts port line requests of partition *n*, the partition
+in AxUSER, that find their line in the cache, once for each line request.
+A request that merges into an MSHR, the replay of a request that waited for a
+fill, a prefill and a maintenance walk are not counted. The counters wrap at
+2\ :sup:`32` and are cleared together by ``COUNTER_CTRL.CLEAR_HITS``.
+
+Progress under load
+-------------------
+
+Every line request completes. Each slice takes the line requests of its four
+input queues in turn among those that can issue. A request refused because
+no MSHR or eviction buffer entry is free keeps the next one that frees for
+itself, so the other ports cannot take every free entry ahead of it. A port
+that holds RREADY low delays only its own reads: once its response queues in
+the slices fill, the lines that other ports' misses brought in are still
+answered and their MSHRs freed.
 
 .. include:: registers.rst

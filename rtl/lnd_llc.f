@@ -29,6 +29,10 @@ rtl/slice/lnd_tag_pipe_victim.sv
 rtl/slice/lnd_tag_pipe_decide.sv
 rtl/slice/lnd_tag_pipe_data.sv
 rtl/slice/lnd_tag_pipe.sv
+rtl/slice/lnd_maint_walk.sv
+rtl/slice/lnd_part_count.sv
 rtl/slice/lnd_slice.sv
 rtl/ctrl/lnd_part_ctrl.sv
+rtl/ctrl/lnd_maint.sv
+rtl/ctrl/lnd_stash.sv
 rtl/top/lnd_llc.sv

@@ -152,6 +152,62 @@ package lnd_pkg;
   // Write-back error report
   typedef struct packed {line_addr_t line_addr;} wb_err_t;
 
+  // Maintenance command, also used for a reclaim
+  //   clean: write dirty lines back and keep them
+  //   invalidate: write dirty lines back and drop every matching line
+  //   match: which lines the command touches
+  //   part: owner of a MatchPart command
+  //   lo, hi: inclusive line address range of a MatchRange command
+  //   reclaim_ways: ways of each owner partition that a MatchReclaim walk takes
+  typedef enum logic [1:0] {
+    MatchPart    = 2'd0,
+    MatchRange   = 2'd1,
+    MatchReclaim = 2'd2
+  } maint_match_e;
+
+  typedef struct packed {
+    logic         clean;
+    logic         invalidate;
+    maint_match_e match;
+    part_id_t     part;
+    line_addr_t   lo;
+    line_addr_t   hi;
+    part_masks_t  reclaim_ways;
+  } maint_cmd_t;
+
+  // Prefill descriptor
+  localparam int PfLinesWidth = 16;
+
+  typedef struct packed {
+    line_addr_t base;
+    logic [PfLinesWidth-1:0] lines;
+    part_id_t part;
+  } pf_desc_t;
+
+  // Prefill line, stash engine to slice, with the active mask of its send cycle
+  typedef struct packed {
+    line_addr_t line_addr;
+    part_id_t   part;
+    way_mask_t  mask;
+  } pf_req_t;
+
+  // Uncorrectable data error report
+  typedef enum logic [1:0] {
+    EccKindRead      = 2'd0,
+    EccKindWriteBack = 2'd1,
+    EccKindPartial   = 2'd2
+  } ecc_kind_e;
+
+  typedef struct packed {
+    line_addr_t line_addr;
+    ecc_kind_e  kind;
+  } ecc_err_t;
+
+  // Lines one partition owns in one slice, 0 to 16,384
+  localparam int OccWidth = $clog2(MaxSetsPerSlice * NumWays + 1);
+  typedef logic [OccWidth-1:0] occ_count_t;
+  typedef occ_count_t [NumParts-1:0] part_occ_t;
+
   // Slice of a line address
   // Only the folded bits are read, so the rest of the argument is unused
   /* verilator lint_off UNUSEDSIGNAL */

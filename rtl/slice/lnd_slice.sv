@@ -25,6 +25,22 @@ module lnd_slice
     output logic slice_ctrl_clear_done,
     output logic slice_ctrl_wb_err_valid,
     output wb_err_t slice_ctrl_wb_err,
+    output logic slice_ctrl_hit_valid,
+    output part_id_t slice_ctrl_hit_part,
+    output part_occ_t slice_ctrl_occ,
+    output logic slice_ctrl_ecc_err_valid,
+    output ecc_err_t slice_ctrl_ecc_err,
+    output logic slice_ctrl_ecc_corr_valid,
+    // maintenance
+    input logic maint_slice_start,
+    input maint_cmd_t maint_slice_cmd,
+    output logic slice_maint_done,
+    // prefill
+    input logic stash_slice_pf_valid,
+    input pf_req_t stash_slice_pf,
+    output logic slice_stash_pf_ready,
+    output logic slice_stash_pf_done_valid,
+    output logic slice_stash_pf_done_err,
     // AXI4 master
     output logic m_axi_awvalid,
     input logic m_axi_awready,
@@ -97,13 +113,34 @@ module lnd_slice
   line_strb_t tag_evict_strb_s6;
   logic evict_tag_retire_valid;
   evict_idx_t evict_tag_retire_idx;
-  // Read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumEvict-1:0] evict_live;
+
+  // Replay credit
+  logic [NumPorts-1:0] tag_mshr_credit_ok;
+
+  // Maintenance walker
+  logic walk_tag_valid;
+  walk_slot_t walk_tag_slot;
+  maint_cmd_t walk_tag_cmd;
+  logic tag_walk_take_s0;
+  logic tag_walk_rsp_valid;
+  walk_rsp_t tag_walk_rsp;
+
+  // Prefill queue
+  logic pf_queue_empty;
+  logic pf_queue_full;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] pf_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_on UNUSEDSIGNAL */
+  pf_req_t pf_tag_req;
+  logic tag_pf_pop;
+
+  // Occupancy events
+  logic tag_count_inc_valid;
+  part_id_t tag_count_inc_part;
+  way_mask_t tag_count_dec_ways;
+  part_id_t [NumWays-1:0] tag_count_dec_owner;
 
   // MSHRs and eviction buffer
   logic mshr_evict_pin_valid;
@@ -151,6 +188,27 @@ module lnd_slice
       .slice_xbar_wack_valid(slice_xbar_wack_valid),
       .slice_xbar_wack(slice_xbar_wack),
       .tag_ctrl_clear_done(slice_ctrl_clear_done),
+      .walk_tag_valid(walk_tag_valid),
+      .walk_tag_slot(walk_tag_slot),
+      .walk_tag_cmd(walk_tag_cmd),
+      .tag_walk_take_s0(tag_walk_take_s0),
+      .tag_walk_rsp_valid(tag_walk_rsp_valid),
+      .tag_walk_rsp(tag_walk_rsp),
+      .pf_tag_valid(!pf_queue_empty),
+      .pf_tag_req(pf_tag_req),
+      .tag_pf_pop(tag_pf_pop),
+      .tag_pf_done_valid(slice_stash_pf_done_valid),
+      .tag_pf_done_err(slice_stash_pf_done_err),
+      .tag_count_hit_valid(slice_ctrl_hit_valid),
+      .tag_count_hit_part(slice_ctrl_hit_part),
+      .tag_count_inc_valid(tag_count_inc_valid),
+      .tag_count_inc_part(tag_count_inc_part),
+      .tag_count_dec_ways(tag_count_dec_ways),
+      .tag_count_dec_owner(tag_count_dec_owner),
+      .tag_ctrl_ecc_err_valid(slice_ctrl_ecc_err_valid),
+      .tag_ctrl_ecc_err(slice_ctrl_ecc_err),
+      .tag_ctrl_ecc_corr_valid(slice_ctrl_ecc_corr_valid),
+      .tag_mshr_credit_ok(tag_mshr_credit_ok),
       .tag_mshr_lookup_addr_s1(tag_mshr_lookup_addr_s1),
       .mshr_tag_match_s1(mshr_tag_match_s1),
       .mshr_tag_open(mshr_tag_open),
@@ -217,6 +275,7 @@ module lnd_slice
       .mshr_tag_replay(mshr_tag_replay),
       .tag_mshr_replay_take_s0(tag_mshr_replay_take_s0),
       .tag_mshr_wake(tag_mshr_wake),
+      .tag_mshr_credit_ok(tag_mshr_credit_ok),
       .mshr_evict_pin_valid(mshr_evict_pin_valid),
       .mshr_evict_pin_idx(mshr_evict_pin_idx),
       .mshr_evict_copy_valid(mshr_evict_copy_valid),
@@ -307,6 +366,56 @@ module lnd_slice
       .m_axi_rdata(m_axi_rdata),
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast)
+  );
+
+  // Maintenance walker
+  lnd_maint_walk #(
+      .SetsPerSlice(SetsPerSlice)
+  ) u_maint_walk (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .maint_walk_start       (maint_slice_start),
+      .maint_walk_cmd         (maint_slice_cmd),
+      .walk_maint_done        (slice_maint_done),
+      .walk_tag_valid         (walk_tag_valid),
+      .walk_tag_slot          (walk_tag_slot),
+      .walk_tag_cmd           (walk_tag_cmd),
+      .tag_walk_take_s0       (tag_walk_take_s0),
+      .tag_walk_rsp_valid     (tag_walk_rsp_valid),
+      .tag_walk_rsp           (tag_walk_rsp),
+      .evict_walk_free_count  (evict_tag_free_count),
+      .evict_walk_live        (evict_live),
+      .evict_walk_retire_valid(evict_tag_retire_valid),
+      .evict_walk_retire_idx  (evict_tag_retire_idx)
+  );
+
+  // Prefill queue
+  lnd_fifo #(
+      .Width($bits(pf_req_t)),
+      .Depth(2)
+  ) u_pf_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (stash_slice_pf_valid && !pf_queue_full),
+      .push_data(stash_slice_pf),
+      .pop      (tag_pf_pop),
+      .head_data(pf_tag_req),
+      .empty    (pf_queue_empty),
+      .full     (pf_queue_full),
+      .count    (pf_queue_count)
+  );
+
+  assign slice_stash_pf_ready = !pf_queue_full;
+
+  // Occupancy counters
+  lnd_part_count u_part_count (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tag_count_inc_valid(tag_count_inc_valid),
+      .tag_count_inc_part (tag_count_inc_part),
+      .tag_count_dec_ways (tag_count_dec_ways),
+      .tag_count_dec_owner(tag_count_dec_owner),
+      .count_ctrl_occ     (slice_ctrl_occ)
   );
 
   // Data array

@@ -18,7 +18,9 @@ package lnd_slice_pkg;
   // Slot sources in priority order, the port queues last
   localparam int SrcInstall = 0;
   localparam int SrcReplay = 1;
-  localparam int SrcPort = 2;
+  localparam int SrcWalk = 2;
+  localparam int SrcPrefill = 3;
+  localparam int SrcPort = 4;
   localparam int NumSources = SrcPort + NumPorts;
 
   typedef logic [PortIdxWidth-1:0] port_idx_t;
@@ -37,14 +39,35 @@ package lnd_slice_pkg;
     rrpv_vec_t rrpv;
   } set_state_t;
 
-  typedef enum logic [1:0] {
-    SlotPort    = 2'd0,
-    SlotReplay  = 2'd1,
-    SlotInstall = 2'd2
+  typedef enum logic [2:0] {
+    SlotPort    = 3'd0,
+    SlotReplay  = 3'd1,
+    SlotInstall = 3'd2,
+    SlotWalk    = 3'd3,
+    SlotPrefill = 3'd4
   } slot_kind_e;
 
-  // MSHR target: a read to replay or a write to acknowledge
+  // Walk slot, walker to tag pipeline
+  //   ways: ways to look at, all on a first visit, on a later visit the dirty
+  //   ways still to write back
+  //   again: a later visit, which leaves clean lines alone
   typedef struct packed {
+    set_idx_t  set;
+    way_mask_t ways;
+    logic      again;
+  } walk_slot_t;
+
+  // Walk slot result, registered one cycle after S2
+  //   dirty_left: matching dirty ways the slot did not write back
+  typedef struct packed {
+    set_idx_t  set;
+    way_mask_t dirty_left;
+  } walk_rsp_t;
+
+  // MSHR target: a read to replay, a write to acknowledge, or the prefill
+  // that allocated the MSHR, which finishes at install or at a failed fill
+  typedef struct packed {
+    logic      prefill;
     logic      write;
     port_idx_t port;
     req_tag_t  tag;

@@ -126,6 +126,36 @@ module lnd_llc
   logic [NumSlices-1:0] slice_ctrl_clear_done;
   logic [NumSlices-1:0] slice_ctrl_wb_err_valid;
   wb_err_t [NumSlices-1:0] slice_ctrl_wb_err;
+  logic [NumSlices-1:0] slice_ctrl_hit_valid;
+  part_id_t [NumSlices-1:0] slice_ctrl_hit_part;
+  part_occ_t [NumSlices-1:0] slice_ctrl_occ;
+  logic [NumSlices-1:0] slice_ctrl_ecc_err_valid;
+  ecc_err_t [NumSlices-1:0] slice_ctrl_ecc_err;
+  logic [NumSlices-1:0] slice_ctrl_ecc_corr_valid;
+
+  logic ctrl_maint_cmd_valid;
+  maint_cmd_t ctrl_maint_cmd;
+  logic ctrl_maint_reclaim_valid;
+  part_masks_t ctrl_maint_reclaim_ways;
+  logic maint_ctrl_busy;
+  logic maint_ctrl_done;
+  logic maint_ctrl_reclaim_done;
+  logic maint_ctrl_err;
+  logic maint_slice_start;
+  maint_cmd_t maint_slice_cmd;
+  logic [NumSlices-1:0] slice_maint_done;
+
+  logic ctrl_stash_desc_valid;
+  pf_desc_t ctrl_stash_desc;
+  logic stash_ctrl_full;
+  logic stash_ctrl_busy;
+  logic stash_ctrl_done;
+  logic stash_ctrl_err;
+  logic [NumSlices-1:0] stash_slice_pf_valid;
+  pf_req_t [NumSlices-1:0] stash_slice_pf;
+  logic [NumSlices-1:0] slice_stash_pf_ready;
+  logic [NumSlices-1:0] slice_stash_pf_done_valid;
+  logic [NumSlices-1:0] slice_stash_pf_done_err;
 
   // Synchronize the reset release
   lnd_rst_sync u_rst_sync (
@@ -230,75 +260,147 @@ module lnd_llc
         .SetsPerSlice (SetsPerSlice),
         .RspQueueDepth(RspQueueDepth)
     ) u_slice (
-        .clk                    (clk),
-        .rst_n                  (sync_rst_n),
-        .xbar_slice_req_valid   (xbar_slice_req_valid[slice]),
-        .xbar_slice_req         (xbar_slice_req[slice]),
-        .slice_xbar_req_issue   (slice_xbar_req_issue[slice]),
-        .slice_xbar_req_commit  (slice_xbar_req_commit[slice]),
-        .slice_xbar_req_rewind  (slice_xbar_req_rewind[slice]),
-        .slice_xbar_rsp_valid   (slice_xbar_rsp_valid[slice]),
-        .slice_xbar_rsp_beat    (slice_xbar_rsp_beat[slice]),
-        .xbar_slice_rsp_credit  (xbar_slice_rsp_credit[slice]),
-        .slice_xbar_wack_valid  (slice_xbar_wack_valid[slice]),
-        .slice_xbar_wack        (slice_xbar_wack[slice]),
-        .slice_ctrl_clear_done  (slice_ctrl_clear_done[slice]),
-        .slice_ctrl_wb_err_valid(slice_ctrl_wb_err_valid[slice]),
-        .slice_ctrl_wb_err      (slice_ctrl_wb_err[slice]),
-        .m_axi_awvalid          (m_axi_awvalid[slice]),
-        .m_axi_awready          (m_axi_awready[slice]),
-        .m_axi_awid             (m_axi_awid[slice]),
-        .m_axi_awaddr           (m_axi_awaddr[slice]),
-        .m_axi_awlen            (m_axi_awlen[slice]),
-        .m_axi_awsize           (m_axi_awsize[slice]),
-        .m_axi_awburst          (m_axi_awburst[slice]),
-        .m_axi_awcache          (m_axi_awcache[slice]),
-        .m_axi_awprot           (m_axi_awprot[slice]),
-        .m_axi_wvalid           (m_axi_wvalid[slice]),
-        .m_axi_wready           (m_axi_wready[slice]),
-        .m_axi_wdata            (m_axi_wdata[slice]),
-        .m_axi_wstrb            (m_axi_wstrb[slice]),
-        .m_axi_wlast            (m_axi_wlast[slice]),
-        .m_axi_bvalid           (m_axi_bvalid[slice]),
-        .m_axi_bready           (m_axi_bready[slice]),
-        .m_axi_bid              (m_axi_bid[slice]),
-        .m_axi_bresp            (m_axi_bresp[slice]),
-        .m_axi_arvalid          (m_axi_arvalid[slice]),
-        .m_axi_arready          (m_axi_arready[slice]),
-        .m_axi_arid             (m_axi_arid[slice]),
-        .m_axi_araddr           (m_axi_araddr[slice]),
-        .m_axi_arlen            (m_axi_arlen[slice]),
-        .m_axi_arsize           (m_axi_arsize[slice]),
-        .m_axi_arburst          (m_axi_arburst[slice]),
-        .m_axi_arcache          (m_axi_arcache[slice]),
-        .m_axi_arprot           (m_axi_arprot[slice]),
-        .m_axi_rvalid           (m_axi_rvalid[slice]),
-        .m_axi_rready           (m_axi_rready[slice]),
-        .m_axi_rid              (m_axi_rid[slice]),
-        .m_axi_rdata            (m_axi_rdata[slice]),
-        .m_axi_rresp            (m_axi_rresp[slice]),
-        .m_axi_rlast            (m_axi_rlast[slice])
+        .clk                      (clk),
+        .rst_n                    (sync_rst_n),
+        .xbar_slice_req_valid     (xbar_slice_req_valid[slice]),
+        .xbar_slice_req           (xbar_slice_req[slice]),
+        .slice_xbar_req_issue     (slice_xbar_req_issue[slice]),
+        .slice_xbar_req_commit    (slice_xbar_req_commit[slice]),
+        .slice_xbar_req_rewind    (slice_xbar_req_rewind[slice]),
+        .slice_xbar_rsp_valid     (slice_xbar_rsp_valid[slice]),
+        .slice_xbar_rsp_beat      (slice_xbar_rsp_beat[slice]),
+        .xbar_slice_rsp_credit    (xbar_slice_rsp_credit[slice]),
+        .slice_xbar_wack_valid    (slice_xbar_wack_valid[slice]),
+        .slice_xbar_wack          (slice_xbar_wack[slice]),
+        .slice_ctrl_clear_done    (slice_ctrl_clear_done[slice]),
+        .slice_ctrl_wb_err_valid  (slice_ctrl_wb_err_valid[slice]),
+        .slice_ctrl_wb_err        (slice_ctrl_wb_err[slice]),
+        .slice_ctrl_hit_valid     (slice_ctrl_hit_valid[slice]),
+        .slice_ctrl_hit_part      (slice_ctrl_hit_part[slice]),
+        .slice_ctrl_occ           (slice_ctrl_occ[slice]),
+        .slice_ctrl_ecc_err_valid (slice_ctrl_ecc_err_valid[slice]),
+        .slice_ctrl_ecc_err       (slice_ctrl_ecc_err[slice]),
+        .slice_ctrl_ecc_corr_valid(slice_ctrl_ecc_corr_valid[slice]),
+        .maint_slice_start        (maint_slice_start),
+        .maint_slice_cmd          (maint_slice_cmd),
+        .slice_maint_done         (slice_maint_done[slice]),
+        .stash_slice_pf_valid     (stash_slice_pf_valid[slice]),
+        .stash_slice_pf           (stash_slice_pf[slice]),
+        .slice_stash_pf_ready     (slice_stash_pf_ready[slice]),
+        .slice_stash_pf_done_valid(slice_stash_pf_done_valid[slice]),
+        .slice_stash_pf_done_err  (slice_stash_pf_done_err[slice]),
+        .m_axi_awvalid            (m_axi_awvalid[slice]),
+        .m_axi_awready            (m_axi_awready[slice]),
+        .m_axi_awid               (m_axi_awid[slice]),
+        .m_axi_awaddr             (m_axi_awaddr[slice]),
+        .m_axi_awlen              (m_axi_awlen[slice]),
+        .m_axi_awsize             (m_axi_awsize[slice]),
+        .m_axi_awburst            (m_axi_awburst[slice]),
+        .m_axi_awcache            (m_axi_awcache[slice]),
+        .m_axi_awprot             (m_axi_awprot[slice]),
+        .m_axi_wvalid             (m_axi_wvalid[slice]),
+        .m_axi_wready             (m_axi_wready[slice]),
+        .m_axi_wdata              (m_axi_wdata[slice]),
+        .m_axi_wstrb              (m_axi_wstrb[slice]),
+        .m_axi_wlast              (m_axi_wlast[slice]),
+        .m_axi_bvalid             (m_axi_bvalid[slice]),
+        .m_axi_bready             (m_axi_bready[slice]),
+        .m_axi_bid                (m_axi_bid[slice]),
+        .m_axi_bresp              (m_axi_bresp[slice]),
+        .m_axi_arvalid            (m_axi_arvalid[slice]),
+        .m_axi_arready            (m_axi_arready[slice]),
+        .m_axi_arid               (m_axi_arid[slice]),
+        .m_axi_araddr             (m_axi_araddr[slice]),
+        .m_axi_arlen              (m_axi_arlen[slice]),
+        .m_axi_arsize             (m_axi_arsize[slice]),
+        .m_axi_arburst            (m_axi_arburst[slice]),
+        .m_axi_arcache            (m_axi_arcache[slice]),
+        .m_axi_arprot             (m_axi_arprot[slice]),
+        .m_axi_rvalid             (m_axi_rvalid[slice]),
+        .m_axi_rready             (m_axi_rready[slice]),
+        .m_axi_rid                (m_axi_rid[slice]),
+        .m_axi_rdata              (m_axi_rdata[slice]),
+        .m_axi_rresp              (m_axi_rresp[slice]),
+        .m_axi_rlast              (m_axi_rlast[slice])
     );
   end
 
   // Partition control
   lnd_part_ctrl u_part_ctrl (
-      .clk                    (clk),
-      .rst_n                  (sync_rst_n),
-      .psel                   (psel),
-      .penable                (penable),
-      .pwrite                 (pwrite),
-      .paddr                  (paddr),
-      .pwdata                 (pwdata),
-      .prdata                 (prdata),
-      .pready                 (pready),
-      .pslverr                (pslverr),
-      .frame_sync             (frame_sync),
-      .ctrl_clear_done        (ctrl_port_enable),
-      .ctrl_port_masks        (ctrl_port_masks),
-      .slice_ctrl_wb_err_valid(slice_ctrl_wb_err_valid),
-      .slice_ctrl_wb_err      (slice_ctrl_wb_err),
-      .irq                    (irq)
+      .clk                      (clk),
+      .rst_n                    (sync_rst_n),
+      .psel                     (psel),
+      .penable                  (penable),
+      .pwrite                   (pwrite),
+      .paddr                    (paddr),
+      .pwdata                   (pwdata),
+      .prdata                   (prdata),
+      .pready                   (pready),
+      .pslverr                  (pslverr),
+      .frame_sync               (frame_sync),
+      .ctrl_clear_done          (ctrl_port_enable),
+      .ctrl_port_masks          (ctrl_port_masks),
+      .slice_ctrl_wb_err_valid  (slice_ctrl_wb_err_valid),
+      .slice_ctrl_wb_err        (slice_ctrl_wb_err),
+      .slice_ctrl_hit_valid     (slice_ctrl_hit_valid),
+      .slice_ctrl_hit_part      (slice_ctrl_hit_part),
+      .slice_ctrl_occ           (slice_ctrl_occ),
+      .slice_ctrl_ecc_err_valid (slice_ctrl_ecc_err_valid),
+      .slice_ctrl_ecc_err       (slice_ctrl_ecc_err),
+      .slice_ctrl_ecc_corr_valid(slice_ctrl_ecc_corr_valid),
+      .ctrl_maint_cmd_valid     (ctrl_maint_cmd_valid),
+      .ctrl_maint_cmd           (ctrl_maint_cmd),
+      .ctrl_maint_reclaim_valid (ctrl_maint_reclaim_valid),
+      .ctrl_maint_reclaim_ways  (ctrl_maint_reclaim_ways),
+      .maint_ctrl_busy          (maint_ctrl_busy),
+      .maint_ctrl_done          (maint_ctrl_done),
+      .maint_ctrl_reclaim_done  (maint_ctrl_reclaim_done),
+      .maint_ctrl_err           (maint_ctrl_err),
+      .ctrl_stash_desc_valid    (ctrl_stash_desc_valid),
+      .ctrl_stash_desc          (ctrl_stash_desc),
+      .stash_ctrl_full          (stash_ctrl_full),
+      .stash_ctrl_busy          (stash_ctrl_busy),
+      .stash_ctrl_done          (stash_ctrl_done),
+      .stash_ctrl_err           (stash_ctrl_err),
+      .irq                      (irq)
+  );
+
+  // Maintenance engine
+  lnd_maint u_maint (
+      .clk                     (clk),
+      .rst_n                   (sync_rst_n),
+      .ctrl_clear_done         (ctrl_port_enable),
+      .ctrl_maint_cmd_valid    (ctrl_maint_cmd_valid),
+      .ctrl_maint_cmd          (ctrl_maint_cmd),
+      .ctrl_maint_reclaim_valid(ctrl_maint_reclaim_valid),
+      .ctrl_maint_reclaim_ways (ctrl_maint_reclaim_ways),
+      .maint_ctrl_busy         (maint_ctrl_busy),
+      .maint_ctrl_done         (maint_ctrl_done),
+      .maint_ctrl_reclaim_done (maint_ctrl_reclaim_done),
+      .maint_ctrl_err          (maint_ctrl_err),
+      .slice_maint_wb_err_valid(slice_ctrl_wb_err_valid),
+      .maint_slice_start       (maint_slice_start),
+      .maint_slice_cmd         (maint_slice_cmd),
+      .slice_maint_done        (slice_maint_done)
+  );
+
+  // Stash prefill engine
+  lnd_stash u_stash (
+      .clk                      (clk),
+      .rst_n                    (sync_rst_n),
+      .ctrl_clear_done          (ctrl_port_enable),
+      .ctrl_stash_desc_valid    (ctrl_stash_desc_valid),
+      .ctrl_stash_desc          (ctrl_stash_desc),
+      .ctrl_stash_masks         (ctrl_port_masks),
+      .stash_ctrl_full          (stash_ctrl_full),
+      .stash_ctrl_busy          (stash_ctrl_busy),
+      .stash_ctrl_done          (stash_ctrl_done),
+      .stash_ctrl_err           (stash_ctrl_err),
+      .stash_slice_pf_valid     (stash_slice_pf_valid),
+      .stash_slice_pf           (stash_slice_pf),
+      .slice_stash_pf_ready     (slice_stash_pf_ready),
+      .slice_stash_pf_done_valid(slice_stash_pf_done_valid),
+      .slice_stash_pf_done_err  (slice_stash_pf_done_err)
   );
 
 endmodule
