@@ -9,4 +9,5 @@ dv/bfm/lnd_frame_sync_gen.sv
 +incdir+dv/top
 +define+LND_TOP_PROBES
 dv/top/lnd_top_probes.sv
+dv/top/lnd_top_cache_probe.sv
 dv/top/tb_top.sv

@@ -388,6 +388,13 @@ module tb_top #(
       .s_axi_aruser (s_axi_aruser)
   );
 
+  lnd_top_cache_probe #(
+      .SetsPerSlice(SetsPerSlice)
+  ) u_cache_probe (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // Port access by index
 
   `define LND_PORT(P, CALL) \
@@ -1010,6 +1017,8 @@ module tb_top #(
   endtask
 
   // Tests
+  `include "tb_top_maint_tests.svh"
+  `include "tb_top_stash_tests.svh"
   `include "tb_top_tests.svh"
 
   // Test selection and summary. Reset falls just after time zero, so that asynchronous resets see

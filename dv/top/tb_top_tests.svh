@@ -1354,6 +1354,11 @@ task automatic run_test(string name);
     "latency": test_latency();
     "throughput": test_throughput();
     "dirty_stream": test_dirty_stream();
-    default: check(0, $sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_maint_test(name, found);
+      if (!found) run_stash_test(name, found);
+      if (!found) check(0, $sformatf("unknown test %s", name));
+    end
   endcase
 endtask
