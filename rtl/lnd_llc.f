@@ -32,6 +32,8 @@ rtl/slice/lnd_tag_pipe.sv
 rtl/slice/lnd_maint_walk.sv
 rtl/slice/lnd_part_count.sv
 rtl/slice/lnd_slice.sv
+rtl/ctrl/lnd_part_err_log.sv
+rtl/ctrl/lnd_part_stats.sv
 rtl/ctrl/lnd_part_ctrl.sv
 rtl/ctrl/lnd_maint.sv
 rtl/ctrl/lnd_stash.sv

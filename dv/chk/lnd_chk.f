@@ -11,6 +11,7 @@ dv/chk/lnd_tag_pipe_chk.sv
 dv/chk/lnd_mshr_chk.sv
 dv/chk/lnd_mshr_entry_chk.sv
 dv/chk/lnd_part_ctrl_chk.sv
+dv/chk/lnd_part_count_chk.sv
 dv/chk/lnd_common_bind.sv
 dv/chk/lnd_port_bind.sv
 dv/chk/lnd_mem_bind.sv

@@ -11,6 +11,9 @@ bind lnd_slice lnd_slice_chk #(
     .mshr_way        (u_mshr.entry_way),
     .evict_live      (evict_live),
     .evict_free_count(evict_tag_free_count),
+    .pf_pop          (tag_pf_pop),
+    .pf_count        (pf_queue_count),
+    .pf_done_valid   (slice_stash_pf_done_valid),
     .req_valid       (xbar_slice_req_valid),
     .req_issue       (slice_xbar_req_issue),
     .m_axi_awvalid   (m_axi_awvalid),
@@ -71,7 +74,20 @@ bind lnd_tag_pipe lnd_tag_pipe_chk #(
     .rsp_first_valid_s6  (u_data.first_valid_s6),
     .rsp_first_port_s6   (u_data.rsp_port_s6_q),
     .rsp_second_valid    (u_data.second_valid_q),
-    .rsp_second_port     (u_data.second_port_q)
+    .rsp_second_port     (u_data.second_port_q),
+    .walk_valid          (walk_tag_valid),
+    .walk_take           (tag_walk_take_s0),
+    .walk_rsp_valid      (tag_walk_rsp_valid),
+    .accept_s2           (accept_s2),
+    .state_we_s2         (state_we_s2),
+    .state_new_s2        (state_new_s2),
+    .data_op_s2          (data_op_s2),
+    .pf_take             (gnt_s0[lnd_slice_pkg::SrcPrefill]),
+    .pf_pop              (tag_pf_pop),
+    .slot_s1             (slot_s1_q),
+    .count_inc_s2        (count_inc_s2),
+    .count_dec_s2        (count_dec_s2),
+    .credit_ok           (tag_mshr_credit_ok)
 );
 
 bind lnd_mshr lnd_mshr_chk u_lnd_mshr_chk (
@@ -105,4 +121,16 @@ bind lnd_mshr_entry lnd_mshr_entry_chk u_lnd_mshr_entry_chk (
     .rst_n(rst_n),
     .phase(phase_q),
     .busy (busy_q)
+);
+
+bind lnd_slice lnd_part_count_chk #(
+    .SetsPerSlice(SetsPerSlice)
+) u_lnd_part_count_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .inc_valid(u_part_count.inc_valid_q),
+    .inc_part (u_part_count.inc_part_q),
+    .dec_ways (u_part_count.dec_ways_q),
+    .dec_owner(u_part_count.dec_owner_q),
+    .count    (u_part_count.count_q)
 );

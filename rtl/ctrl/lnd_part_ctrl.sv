@@ -22,9 +22,31 @@ module lnd_part_ctrl
     input  logic                           ctrl_clear_done,
     // active masks to the ports
     output part_masks_t                    ctrl_port_masks,
-    // write-back errors from the slices
+    // reports from the slices
     input  logic        [   NumSlices-1:0] slice_ctrl_wb_err_valid,
     input  wb_err_t     [   NumSlices-1:0] slice_ctrl_wb_err,
+    input  logic        [   NumSlices-1:0] slice_ctrl_hit_valid,
+    input  part_id_t    [   NumSlices-1:0] slice_ctrl_hit_part,
+    input  part_occ_t   [   NumSlices-1:0] slice_ctrl_occ,
+    input  logic        [   NumSlices-1:0] slice_ctrl_ecc_err_valid,
+    input  ecc_err_t    [   NumSlices-1:0] slice_ctrl_ecc_err,
+    input  logic        [   NumSlices-1:0] slice_ctrl_ecc_corr_valid,
+    // maintenance engine
+    output logic                           ctrl_maint_cmd_valid,
+    output maint_cmd_t                     ctrl_maint_cmd,
+    output logic                           ctrl_maint_reclaim_valid,
+    output part_masks_t                    ctrl_maint_reclaim_ways,
+    input  logic                           maint_ctrl_busy,
+    input  logic                           maint_ctrl_done,
+    input  logic                           maint_ctrl_reclaim_done,
+    input  logic                           maint_ctrl_err,
+    // stash prefill engine
+    output logic                           ctrl_stash_desc_valid,
+    output pf_desc_t                       ctrl_stash_desc,
+    input  logic                           stash_ctrl_full,
+    input  logic                           stash_ctrl_busy,
+    input  logic                           stash_ctrl_done,
+    input  logic                           stash_ctrl_err,
     output logic                           irq
 );
 
@@ -33,34 +55,90 @@ module lnd_part_ctrl
   localparam logic [ApbAddrWidth-1:0] AddrVersion = 12'h004;
   localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h008;
   localparam logic [ApbAddrWidth-1:0] AddrCommitCtrl = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] AddrShadowReclaim = 12'h014;
   localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h020;
   localparam logic [ApbAddrWidth-1:0] AddrIrqEnable = 12'h024;
   localparam logic [ApbAddrWidth-1:0] AddrWbErrAddrLo = 12'h030;
   localparam logic [ApbAddrWidth-1:0] AddrWbErrAddrHi = 12'h034;
   localparam logic [ApbAddrWidth-1:0] AddrWbErrCount = 12'h038;
   localparam logic [ApbAddrWidth-1:0] AddrShadowMask = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] AddrMaintCmd = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] AddrMaintLoLo = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] AddrMaintLoHi = 12'h068;
+  localparam logic [ApbAddrWidth-1:0] AddrMaintHiLo = 12'h06C;
+  localparam logic [ApbAddrWidth-1:0] AddrMaintHiHi = 12'h070;
+  localparam logic [ApbAddrWidth-1:0] AddrPfBaseLo = 12'h074;
+  localparam logic [ApbAddrWidth-1:0] AddrPfBaseHi = 12'h078;
+  localparam logic [ApbAddrWidth-1:0] AddrPfCtrl = 12'h07C;
   localparam logic [ApbAddrWidth-1:0] AddrActiveMask = 12'h080;
+  localparam logic [ApbAddrWidth-1:0] AddrEccErrAddrLo = 12'h0C0;
+  localparam logic [ApbAddrWidth-1:0] AddrEccErrAddrHi = 12'h0C4;
+  localparam logic [ApbAddrWidth-1:0] AddrEccErrCount = 12'h0C8;
+  localparam logic [ApbAddrWidth-1:0] AddrEccCorrCount = 12'h0CC;
+  localparam logic [ApbAddrWidth-1:0] AddrCounterCtrl = 12'h0D0;
+  localparam logic [ApbAddrWidth-1:0] AddrOccupancy = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] AddrHitCount = 12'h120;
 
-  // Mask banks span eight words
+  // Per-partition banks span eight words
   localparam int MaskBankBits = PartIdxWidth + 2;
 
   // Constant register values
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4C4E_4459;
-  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0002_0000;
   localparam way_mask_t MaskReset = '1;
 
+  // Field widths and positions
   localparam int CountWidth = 16;
-  localparam int ErrorsWidth = $clog2(NumSlices + 1);
+  localparam int HitCountWidth = 32;
+  localparam int CorrCountWidth = 32;
+  localparam int OccSumWidth = OccWidth + SliceIdxWidth;
+  localparam int LineLoBits = ApbDataWidth - LineOffsetBits;
+  localparam int EccKindLsb = 16;
+
+  typedef logic [MaskBankBits-1:2] bank_idx_t;
+  typedef logic [NumSlices-1:0][$bits(wb_err_t)-1:0] wb_err_bits_t;
+  typedef logic [NumSlices-1:0][$bits(ecc_err_t)-1:0] ecc_err_bits_t;
 
   typedef struct packed {
+    logic ecc_err;
+    logic prefill_err;
+    logic prefill_done;
+    logic reclaim_done;
+    logic maint_err;
+    logic maint_done;
     logic wb_err;
     logic commit_done;
   } irq_bits_t;
 
   typedef struct packed {
+    logic prefill_full;
+    logic prefill_busy;
+    logic maint_busy;
+    logic clear_done;
+  } status_t;
+
+  typedef struct packed {
     logic commit;
     logic arm;
   } commit_ctrl_t;
+
+  typedef struct packed {
+    part_id_t part;
+    logic     spare;
+    logic     by_range;
+    logic     invalidate;
+    logic     clean;
+  } maint_reg_t;
+
+  typedef struct packed {
+    part_id_t part;
+    logic [PfLinesWidth-1:0] lines;
+  } pf_ctrl_t;
+
+  typedef struct packed {
+    logic clear_corr;
+    logic clear_hits;
+  } counter_ctrl_t;
 
   typedef struct packed {
     logic mapped;
@@ -71,35 +149,60 @@ module lnd_part_ctrl
   logic access;
   logic apb_write;
   decode_t decode;
+  logic in_shadow_bank;
+  logic in_active_bank;
+  logic in_occ_bank;
+  logic in_hit_bank;
+  bank_idx_t bank_idx;
+  logic refuse;
   logic [ApbDataWidth-1:0] read_value;
   logic [ApbDataWidth-1:0] prdata_q;
   logic pslverr_q;
   part_masks_t shadow_q;
   part_masks_t active_q;
+  logic [NumParts-1:0] reclaim_q;
   logic arm_q;
   logic arm_next;
   logic write_commit_ctrl;
   logic write_shadow;
+  logic write_reclaim;
   logic write_irq_status;
   logic write_irq_enable;
+  logic write_maint_cmd;
+  logic write_pf_ctrl;
+  logic write_counter_ctrl;
   commit_ctrl_t commit_ctrl_wdata;
+  // The spare bit of a command write is ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  maint_reg_t maint_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pf_ctrl_t pf_ctrl_wdata;
+  counter_ctrl_t counter_ctrl_wdata;
   logic sw_commit;
   logic commit;
+  part_masks_t lost_ways;
+  logic reclaim_fire;
   irq_bits_t status_q;
   irq_bits_t status_next;
+  irq_bits_t status_set;
   irq_bits_t enable_q;
   irq_bits_t enable_next;
   irq_bits_t status_clear;
+  status_t block_status;
   logic irq_q;
+  maint_reg_t maint_q;
+  line_addr_t maint_lo_q;
+  line_addr_t maint_hi_q;
+  line_addr_t pf_base_q;
   logic wb_err_any;
-  logic [ErrorsWidth-1:0] wb_err_new;
-  line_addr_t wb_err_first;
-  line_addr_t wb_err_addr_q;
-  logic [CountWidth-1:0] wb_err_count_q;
-  logic [CountWidth:0] wb_err_count_sum;
-  logic [CountWidth-1:0] wb_err_count_next;
-  logic log_clear;
-  logic [AddrWidth-1:0] wb_err_byte_addr;
+  wb_err_t wb_err_log;
+  logic [CountWidth-1:0] wb_err_count;
+  logic ecc_err_any;
+  ecc_err_t ecc_err_log;
+  logic [CountWidth-1:0] ecc_err_count;
+  logic [NumParts-1:0][HitCountWidth-1:0] hit_count;
+  logic [CorrCountWidth-1:0] corr_count;
+  logic [OccSumWidth-1:0] occ_sum;
 
   // Raise pready a cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -114,20 +217,32 @@ module lnd_part_ctrl
   assign access = psel && penable && ready_q;
 
   // Decode the offset
+  assign bank_idx = paddr[MaskBankBits-1:2];
+  assign in_shadow_bank =
+      paddr[ApbAddrWidth-1:MaskBankBits] == AddrShadowMask[ApbAddrWidth-1:MaskBankBits];
+  assign in_active_bank =
+      paddr[ApbAddrWidth-1:MaskBankBits] == AddrActiveMask[ApbAddrWidth-1:MaskBankBits];
+  assign in_occ_bank =
+      paddr[ApbAddrWidth-1:MaskBankBits] == AddrOccupancy[ApbAddrWidth-1:MaskBankBits];
+  assign in_hit_bank =
+      paddr[ApbAddrWidth-1:MaskBankBits] == AddrHitCount[ApbAddrWidth-1:MaskBankBits];
+
   always_comb begin
     decode = '{mapped: 1'b0, writable: 1'b0};
     if (paddr[1:0] == 2'b00) begin
-      if (paddr[ApbAddrWidth-1:MaskBankBits] == AddrShadowMask[ApbAddrWidth-1:MaskBankBits]) begin
+      if (in_shadow_bank) begin
         decode = '{mapped: 1'b1, writable: 1'b1};
-      end else if (paddr[ApbAddrWidth-1:MaskBankBits]
-                   == AddrActiveMask[ApbAddrWidth-1:MaskBankBits]) begin
+      end else if (in_active_bank || in_occ_bank || in_hit_bank) begin
         decode = '{mapped: 1'b1, writable: 1'b0};
       end else begin
         case (paddr)
-          AddrId, AddrVersion, AddrStatus, AddrWbErrAddrLo, AddrWbErrAddrHi, AddrWbErrCount: begin
+          AddrId, AddrVersion, AddrStatus, AddrWbErrAddrLo, AddrWbErrAddrHi, AddrWbErrCount,
+              AddrEccErrAddrLo, AddrEccErrAddrHi, AddrEccErrCount, AddrEccCorrCount: begin
             decode = '{mapped: 1'b1, writable: 1'b0};
           end
-          AddrCommitCtrl, AddrIrqStatus, AddrIrqEnable: begin
+          AddrCommitCtrl, AddrShadowReclaim, AddrIrqStatus, AddrIrqEnable, AddrMaintCmd,
+              AddrMaintLoLo, AddrMaintLoHi, AddrMaintHiLo, AddrMaintHiHi, AddrPfBaseLo,
+              AddrPfBaseHi, AddrPfCtrl, AddrCounterCtrl: begin
             decode = '{mapped: 1'b1, writable: 1'b1};
           end
           default: begin
@@ -138,38 +253,81 @@ module lnd_part_ctrl
     end
   end
 
+  // Refuse a command while the engine is busy, or about to be with the
+  // reclaim of this cycle's commit, and a descriptor while the queue is full.
+  // The refusal is decided in the cycle before the access completes, like
+  // the read data, so that pslverr comes from a flop.
+  assign maint_wdata   = maint_reg_t'(pwdata[$bits(maint_reg_t)-1:0]);
+  assign pf_ctrl_wdata = pf_ctrl_t'(pwdata[$bits(pf_ctrl_t)-1:0]);
+
+  always_comb begin
+    refuse = 1'b0;
+    if (pwrite && paddr == AddrMaintCmd) begin
+      refuse = maint_ctrl_busy || reclaim_fire || !(maint_wdata.clean || maint_wdata.invalidate);
+    end else if (pwrite && paddr == AddrPfCtrl) begin
+      refuse = stash_ctrl_full || pf_ctrl_wdata.lines == '0;
+    end
+  end
+
   // Take writes that complete without error
-  assign apb_write = access && pwrite && decode.mapped && decode.writable;
+  assign apb_write = access && pwrite && !pslverr_q;
   assign write_shadow = apb_write
       && (paddr[ApbAddrWidth-1:MaskBankBits] == AddrShadowMask[ApbAddrWidth-1:MaskBankBits]);
   assign write_commit_ctrl = apb_write && (paddr == AddrCommitCtrl);
+  assign write_reclaim = apb_write && (paddr == AddrShadowReclaim);
   assign write_irq_status = apb_write && (paddr == AddrIrqStatus);
   assign write_irq_enable = apb_write && (paddr == AddrIrqEnable);
+  assign write_maint_cmd = apb_write && (paddr == AddrMaintCmd);
+  assign write_pf_ctrl = apb_write && (paddr == AddrPfCtrl);
+  assign write_counter_ctrl = apb_write && (paddr == AddrCounterCtrl);
   assign commit_ctrl_wdata = commit_ctrl_t'(pwdata[$bits(commit_ctrl_t)-1:0]);
+  assign counter_ctrl_wdata = counter_ctrl_t'(pwdata[$bits(counter_ctrl_t)-1:0]);
 
   // Select the read data
-  assign wb_err_byte_addr = {wb_err_addr_q, {LineOffsetBits{1'b0}}};
+  assign block_status = '{
+          prefill_full: stash_ctrl_full,
+          prefill_busy: stash_ctrl_busy,
+          maint_busy: maint_ctrl_busy,
+          clear_done: ctrl_clear_done
+      };
 
   always_comb begin
     read_value = '0;
-    if (paddr[ApbAddrWidth-1:MaskBankBits] == AddrShadowMask[ApbAddrWidth-1:MaskBankBits]) begin
-      read_value[NumWays-1:0] = shadow_q[paddr[MaskBankBits-1:2]];
-    end else if (paddr[ApbAddrWidth-1:MaskBankBits]
-                 == AddrActiveMask[ApbAddrWidth-1:MaskBankBits]) begin
-      read_value[NumWays-1:0] = active_q[paddr[MaskBankBits-1:2]];
+    if (in_shadow_bank) begin
+      read_value[NumWays-1:0] = shadow_q[bank_idx];
+    end else if (in_active_bank) begin
+      read_value[NumWays-1:0] = active_q[bank_idx];
+    end else if (in_occ_bank) begin
+      read_value[OccSumWidth-1:0] = occ_sum;
+    end else if (in_hit_bank) begin
+      read_value = hit_count[bank_idx];
     end else begin
       case (paddr)
         AddrId: read_value = IdValue;
         AddrVersion: read_value = VersionValue;
-        AddrStatus: read_value[0] = ctrl_clear_done;
+        AddrStatus: read_value[$bits(status_t)-1:0] = block_status;
         AddrCommitCtrl:
         read_value[$bits(commit_ctrl_t)-1:0] = commit_ctrl_t'{commit: 1'b0, arm: arm_q};
+        AddrShadowReclaim: read_value[NumParts-1:0] = reclaim_q;
         AddrIrqStatus: read_value[$bits(irq_bits_t)-1:0] = status_q;
         AddrIrqEnable: read_value[$bits(irq_bits_t)-1:0] = enable_q;
-        AddrWbErrAddrLo: read_value = wb_err_byte_addr[ApbDataWidth-1:0];
-        AddrWbErrAddrHi:
-        read_value[AddrWidth-ApbDataWidth-1:0] = wb_err_byte_addr[AddrWidth-1:ApbDataWidth];
-        AddrWbErrCount: read_value[CountWidth-1:0] = wb_err_count_q;
+        AddrWbErrAddrLo: read_value = line_word(wb_err_log.line_addr, 1'b0);
+        AddrWbErrAddrHi: read_value = line_word(wb_err_log.line_addr, 1'b1);
+        AddrWbErrCount: read_value[CountWidth-1:0] = wb_err_count;
+        AddrMaintCmd: read_value[$bits(maint_reg_t)-1:0] = maint_q;
+        AddrMaintLoLo: read_value = line_word(maint_lo_q, 1'b0);
+        AddrMaintLoHi: read_value = line_word(maint_lo_q, 1'b1);
+        AddrMaintHiLo: read_value = line_word(maint_hi_q, 1'b0);
+        AddrMaintHiHi: read_value = line_word(maint_hi_q, 1'b1);
+        AddrPfBaseLo: read_value = line_word(pf_base_q, 1'b0);
+        AddrPfBaseHi: read_value = line_word(pf_base_q, 1'b1);
+        AddrEccErrAddrLo: read_value = line_word(ecc_err_log.line_addr, 1'b0);
+        AddrEccErrAddrHi: begin
+          read_value = line_word(ecc_err_log.line_addr, 1'b1);
+          read_value[EccKindLsb+:$bits(ecc_kind_e)] = ecc_err_log.kind;
+        end
+        AddrEccErrCount: read_value[CountWidth-1:0] = ecc_err_count;
+        AddrEccCorrCount: read_value = corr_count;
         default: read_value = '0;
       endcase
     end
@@ -183,19 +341,27 @@ module lnd_part_ctrl
       pslverr_q <= 1'b0;
     end else begin
       prdata_q  <= (psel && !access && !pwrite && decode.mapped) ? read_value : '0;
-      pslverr_q <= psel && !access && !(decode.mapped && (decode.writable || !pwrite));
+      pslverr_q <= psel && !access && (!(decode.mapped && (decode.writable || !pwrite)) || refuse);
     end
   end
 
   assign prdata  = prdata_q;
   assign pslverr = pslverr_q;
 
-  // Write the shadow masks
+  // Write the shadow masks and reclaim bits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= part_masks_t'({NumParts{MaskReset}});
     end else if (write_shadow) begin
-      shadow_q[paddr[MaskBankBits-1:2]] <= pwdata[NumWays-1:0];
+      shadow_q[bank_idx] <= pwdata[NumWays-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reclaim_q <= '0;
+    end else if (write_reclaim) begin
+      reclaim_q <= pwdata[NumParts-1:0];
     end
   end
 
@@ -232,24 +398,77 @@ module lnd_part_ctrl
     end
   end
 
-  // Count this cycle's write-back errors and find the first
+  // Reclaim the ways that partitions with their reclaim bit lose at a commit
   always_comb begin
-    wb_err_new   = '0;
-    wb_err_first = '0;
-    for (int slice = NumSlices - 1; slice >= 0; slice--) begin
-      if (slice_ctrl_wb_err_valid[slice]) begin
-        wb_err_new   = wb_err_new + 1'b1;
-        wb_err_first = slice_ctrl_wb_err[slice].line_addr;
-      end
+    for (int part = 0; part < NumParts; part++) begin
+      lost_ways[part] = reclaim_q[part] ? active_q[part] & ~shadow_q[part] : '0;
     end
   end
 
-  assign wb_err_any = |slice_ctrl_wb_err_valid;
+  assign reclaim_fire = commit && (lost_ways != '0);
+  assign ctrl_maint_reclaim_valid = reclaim_fire;
+  assign ctrl_maint_reclaim_ways = lost_ways;
+
+  // Hold the maintenance command and its range
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_q <= '0;
+    end else if (write_maint_cmd) begin
+      maint_q <= '{
+          part: maint_wdata.part,
+          spare: 1'b0,
+          by_range: maint_wdata.by_range,
+          invalidate: maint_wdata.invalidate,
+          clean: maint_wdata.clean
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_lo_q <= '0;
+      maint_hi_q <= '0;
+      pf_base_q  <= '0;
+    end else if (apb_write) begin
+      maint_lo_q <= line_write(maint_lo_q, paddr == AddrMaintLoLo, paddr == AddrMaintLoHi, pwdata);
+      maint_hi_q <= line_write(maint_hi_q, paddr == AddrMaintHiLo, paddr == AddrMaintHiHi, pwdata);
+      pf_base_q  <= line_write(pf_base_q, paddr == AddrPfBaseLo, paddr == AddrPfBaseHi, pwdata);
+    end
+  end
+
+  // Start a command with the accepted write
+  assign ctrl_maint_cmd_valid = write_maint_cmd;
+  assign ctrl_maint_cmd = '{
+          clean: maint_wdata.clean,
+          invalidate: maint_wdata.invalidate,
+          match: maint_wdata.by_range ? MatchRange : MatchPart,
+          part: maint_wdata.part,
+          lo: maint_lo_q,
+          hi: maint_hi_q,
+          reclaim_ways: '0
+      };
+
+  // Queue a descriptor with the accepted write
+  assign ctrl_stash_desc_valid = write_pf_ctrl;
+  assign ctrl_stash_desc = '{
+          base: pf_base_q,
+          lines: pf_ctrl_wdata.lines,
+          part: pf_ctrl_wdata.part
+      };
 
   // Set and clear the interrupt status. An event in the clearing cycle keeps its bit set.
+  assign status_set = '{
+          ecc_err: ecc_err_any,
+          prefill_err: stash_ctrl_done && stash_ctrl_err,
+          prefill_done: stash_ctrl_done,
+          reclaim_done: maint_ctrl_reclaim_done,
+          maint_err: (maint_ctrl_done || maint_ctrl_reclaim_done) && maint_ctrl_err,
+          maint_done: maint_ctrl_done,
+          wb_err: wb_err_any,
+          commit_done: commit
+      };
   assign status_clear = write_irq_status ? irq_bits_t'(pwdata[$bits(irq_bits_t)-1:0]) : '0;
-  assign status_next.commit_done = commit || (status_q.commit_done && !status_clear.commit_done);
-  assign status_next.wb_err = wb_err_any || (status_q.wb_err && !status_clear.wb_err);
+  assign status_next = status_set | (status_q & ~status_clear);
   assign enable_next = write_irq_enable ? irq_bits_t'(pwdata[$bits(irq_bits_t)-1:0]) : enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -266,26 +485,76 @@ module lnd_part_ctrl
 
   assign irq = irq_q;
 
-  // Log the first error address and count the errors. Clearing the status bit
-  // clears the log, and errors in that cycle start the new one.
-  assign log_clear = status_clear.wb_err;
-  assign wb_err_count_sum = (log_clear ? '0 : {1'b0, wb_err_count_q}) + (CountWidth + 1)'(wb_err_new);
-  assign wb_err_count_next = wb_err_count_sum[CountWidth] ? '1 : wb_err_count_sum[CountWidth-1:0];
+  // Write-back error log, cleared with its status bit
+  lnd_part_err_log #(
+      .EntryWidth($bits(wb_err_t)),
+      .CountWidth(CountWidth)
+  ) u_wb_err_log (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slice_log_valid(slice_ctrl_wb_err_valid),
+      .slice_log_entry(wb_err_bits_t'(slice_ctrl_wb_err)),
+      .ctrl_log_clear (status_clear.wb_err),
+      .log_ctrl_any   (wb_err_any),
+      .log_ctrl_entry (wb_err_log),
+      .log_ctrl_count (wb_err_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_err_count_q <= '0;
-    end else if (wb_err_any || log_clear) begin
-      wb_err_count_q <= wb_err_count_next;
-    end
-  end
+  // Uncorrectable data error log, cleared with its status bit
+  lnd_part_err_log #(
+      .EntryWidth($bits(ecc_err_t)),
+      .CountWidth(CountWidth)
+  ) u_ecc_err_log (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slice_log_valid(slice_ctrl_ecc_err_valid),
+      .slice_log_entry(ecc_err_bits_t'(slice_ctrl_ecc_err)),
+      .ctrl_log_clear (status_clear.ecc_err),
+      .log_ctrl_any   (ecc_err_any),
+      .log_ctrl_entry (ecc_err_log),
+      .log_ctrl_count (ecc_err_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_err_addr_q <= '0;
-    end else if (log_clear || (wb_err_any && wb_err_count_q == '0)) begin
-      wb_err_addr_q <= wb_err_first;
+  // Hit, corrected-error and occupancy counters
+  lnd_part_stats #(
+      .HitCountWidth (HitCountWidth),
+      .CorrCountWidth(CorrCountWidth),
+      .OccSumWidth   (OccSumWidth)
+  ) u_stats (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .slice_stats_hit_valid (slice_ctrl_hit_valid),
+      .slice_stats_hit_part  (slice_ctrl_hit_part),
+      .slice_stats_corr_valid(slice_ctrl_ecc_corr_valid),
+      .slice_stats_occ       (slice_ctrl_occ),
+      .ctrl_stats_clear_hits (write_counter_ctrl && counter_ctrl_wdata.clear_hits),
+      .ctrl_stats_clear_corr (write_counter_ctrl && counter_ctrl_wdata.clear_corr),
+      .ctrl_stats_occ_part   (part_id_t'(bank_idx)),
+      .stats_ctrl_hit_count  (hit_count),
+      .stats_ctrl_corr_count (corr_count),
+      .stats_ctrl_occ_sum    (occ_sum)
+  );
+
+  // Low or high word of a line address register
+  function automatic logic [ApbDataWidth-1:0] line_word(line_addr_t line_addr, logic high);
+    if (high) begin
+      return ApbDataWidth'(line_addr[LineAddrWidth-1:LineLoBits]);
     end
-  end
+    return {line_addr[LineLoBits-1:0], {LineOffsetBits{1'b0}}};
+  endfunction
+
+  // Update a line address register from a write to its low or high word
+  function automatic line_addr_t line_write(line_addr_t line_addr, logic lo_write, logic hi_write,
+                                            logic [ApbDataWidth-1:0] data);
+    line_addr_t next_addr;
+    next_addr = line_addr;
+    if (lo_write) begin
+      next_addr[LineLoBits-1:0] = data[ApbDataWidth-1:LineOffsetBits];
+    end
+    if (hi_write) begin
+      next_addr[LineAddrWidth-1:LineLoBits] = data[LineAddrWidth-LineLoBits-1:0];
+    end
+    return next_addr;
+  endfunction
 
 endmodule

@@ -1,0 +1,31 @@
+// Partition control checker bind for the unit testbench
+
+bind lnd_part_ctrl lnd_part_ctrl_chk u_lnd_part_ctrl_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .psel                    (psel),
+    .penable                 (penable),
+    .pwrite                  (pwrite),
+    .paddr                   (paddr),
+    .pwdata                  (pwdata),
+    .prdata                  (prdata),
+    .pready                  (pready),
+    .pslverr                 (pslverr),
+    .frame_sync              (frame_sync),
+    .ctrl_port_masks         (ctrl_port_masks),
+    .shadow                  (shadow_q),
+    .reclaim                 (reclaim_q),
+    .arm                     (arm_q),
+    .commit                  (commit),
+    .irq_status              (status_q),
+    .irq_enable              (enable_q),
+    .irq                     (irq),
+    .ctrl_maint_cmd_valid    (ctrl_maint_cmd_valid),
+    .ctrl_maint_cmd          (ctrl_maint_cmd),
+    .ctrl_maint_reclaim_valid(ctrl_maint_reclaim_valid),
+    .ctrl_maint_reclaim_ways (ctrl_maint_reclaim_ways),
+    .maint_ctrl_busy         (maint_ctrl_busy),
+    .ctrl_stash_desc_valid   (ctrl_stash_desc_valid),
+    .ctrl_stash_desc         (ctrl_stash_desc),
+    .stash_ctrl_full         (stash_ctrl_full)
+);
