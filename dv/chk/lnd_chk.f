@@ -12,8 +12,11 @@ dv/chk/lnd_mshr_chk.sv
 dv/chk/lnd_mshr_entry_chk.sv
 dv/chk/lnd_part_ctrl_chk.sv
 dv/chk/lnd_part_count_chk.sv
+dv/chk/lnd_maint_chk.sv
+dv/chk/lnd_maint_walk_chk.sv
 dv/chk/lnd_common_bind.sv
 dv/chk/lnd_port_bind.sv
 dv/chk/lnd_mem_bind.sv
 dv/chk/lnd_slice_bind.sv
+dv/chk/lnd_maint_bind.sv
 dv/chk/lnd_top_bind.sv

@@ -1,0 +1,128 @@
+// Maintenance engine checker
+
+module lnd_maint_chk
+  import lnd_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        ctrl_clear_done,
+    input logic                        ctrl_maint_cmd_valid,
+    input maint_cmd_t                  ctrl_maint_cmd,
+    input logic                        ctrl_maint_reclaim_valid,
+    input part_masks_t                 ctrl_maint_reclaim_ways,
+    input logic                        maint_ctrl_busy,
+    input logic                        maint_ctrl_done,
+    input logic                        maint_ctrl_reclaim_done,
+    input logic                        maint_ctrl_err,
+    input logic                        maint_slice_start,
+    input maint_cmd_t                  maint_slice_cmd,
+    input logic        [NumSlices-1:0] slice_maint_done
+);
+
+  logic                 running_q;
+  logic                 reclaim_q;
+  logic [NumSlices-1:0] seen_q;
+  logic                 reclaim_pending_q;
+  logic                 reclaim_maybe_q;
+  logic                 reclaim_prev_q;
+  logic                 reclaim_start;
+  logic                 cmd_start;
+  logic                 cmd_pending_q;
+  logic                 finished;
+
+  assign finished = maint_ctrl_done || maint_ctrl_reclaim_done;
+
+  // Walk in progress and the walkers' done pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      reclaim_q <= 1'b0;
+      seen_q    <= '0;
+    end else begin
+      if (maint_slice_start) begin
+        running_q <= 1'b1;
+        reclaim_q <= (maint_slice_cmd.match == MatchReclaim);
+        seen_q    <= '0;
+      end else if (finished) begin
+        running_q <= 1'b0;
+      end else begin
+        seen_q <= seen_q | slice_maint_done;
+      end
+    end
+  end
+
+  // Work queued and not yet started. A reclaim that arrives in the cycle
+  // before a reclaim walk starts may run in that walk or in the next one.
+  assign reclaim_start = maint_slice_start && (maint_slice_cmd.match == MatchReclaim);
+  assign cmd_start = maint_slice_start && (maint_slice_cmd.match != MatchReclaim);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reclaim_pending_q <= 1'b0;
+      reclaim_maybe_q   <= 1'b0;
+      reclaim_prev_q    <= 1'b0;
+      cmd_pending_q     <= 1'b0;
+    end else begin
+      reclaim_prev_q <= ctrl_maint_reclaim_valid;
+      if (ctrl_maint_reclaim_valid) begin
+        reclaim_pending_q <= 1'b1;
+      end else if (reclaim_start) begin
+        reclaim_pending_q <= 1'b0;
+      end
+      if (reclaim_start) begin
+        reclaim_maybe_q <= reclaim_prev_q;
+      end
+      if (ctrl_maint_cmd_valid) begin
+        cmd_pending_q <= 1'b1;
+      end else if (cmd_start) begin
+        cmd_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Requests from the registers
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_maint_cmd_valid |-> !maint_ctrl_busy)
+  else $error("lnd_maint: command while busy");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_maint_cmd_valid |-> ctrl_maint_cmd.match != MatchReclaim)
+  else $error("lnd_maint: command with the reclaim match");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_maint_reclaim_valid |-> ctrl_maint_reclaim_ways != '0)
+  else $error("lnd_maint: reclaim without ways");
+
+  // Start only when idle, after the clear, and a queued reclaim first
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_slice_start |-> !running_q && ctrl_clear_done)
+  else $error("lnd_maint: start while a walk runs or before the clear");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> !$past(reclaim_pending_q))
+  else $error("lnd_maint: command started ahead of a queued reclaim");
+  assert property (@(posedge clk) disable iff (!rst_n) maint_slice_start |=> !maint_slice_start)
+  else $error("lnd_maint: start longer than one cycle");
+
+  // Command held for the walk
+  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> $stable(maint_slice_cmd))
+  else $error("lnd_maint: walk command changed while the walk runs");
+
+  // Busy while anything is queued or running
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running_q && !finished || reclaim_pending_q || cmd_pending_q |-> maint_ctrl_busy)
+  else $error("lnd_maint: not busy while a walk is queued or running");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_ctrl_busy
+      |-> running_q || reclaim_pending_q || reclaim_maybe_q || cmd_pending_q || maint_slice_start)
+  else $error("lnd_maint: busy with nothing queued or running");
+
+  // Done once every walker is done, of the kind started, err only with it
+  assert property (@(posedge clk) disable iff (!rst_n) slice_maint_done != '0 |-> running_q)
+  else $error("lnd_maint: walker done while no walk runs");
+  assert property (@(posedge clk) disable iff (!rst_n) finished |-> running_q && seen_q == '1)
+  else $error("lnd_maint: done before every walker was done");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_ctrl_done |-> !reclaim_q && !maint_ctrl_reclaim_done)
+  else $error("lnd_maint: command done for a reclaim walk");
+  assert property (@(posedge clk) disable iff (!rst_n) maint_ctrl_reclaim_done |-> reclaim_q)
+  else $error("lnd_maint: reclaim done for a command walk");
+  assert property (@(posedge clk) disable iff (!rst_n) maint_ctrl_err |-> finished)
+  else $error("lnd_maint: err without a done pulse");
+
+endmodule

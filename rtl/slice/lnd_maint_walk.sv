@@ -1,0 +1,228 @@
+// Maintenance walker
+
+module lnd_maint_walk
+  import lnd_pkg::*;
+  import lnd_slice_pkg::*;
+#(
+    parameter int SetsPerSlice = 1024,
+    parameter int QueueDepth   = 8
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // maintenance engine
+    input  logic                             maint_walk_start,
+    input  maint_cmd_t                       maint_walk_cmd,
+    output logic                             walk_maint_done,
+    // tag pipeline
+    output logic                             walk_tag_valid,
+    output walk_slot_t                       walk_tag_slot,
+    output maint_cmd_t                       walk_tag_cmd,
+    input  logic                             tag_walk_take_s0,
+    input  logic                             tag_walk_rsp_valid,
+    input  walk_rsp_t                        tag_walk_rsp,
+    // eviction buffer
+    input  logic       [EvictCountWidth-1:0] evict_walk_free_count,
+    input  logic       [       NumEvict-1:0] evict_walk_live,
+    input  logic                             evict_walk_retire_valid,
+    input  evict_idx_t                       evict_walk_retire_idx
+);
+
+  localparam set_idx_t LastSet = set_idx_t'(SetsPerSlice - 1);
+  localparam int ReserveWidth = $clog2(QueueDepth + 1);
+  localparam logic [ReserveWidth-1:0] ReserveLimit = ReserveWidth'(QueueDepth);
+
+  typedef logic [NumEvict-1:0] evict_vec_t;
+
+  typedef enum logic [1:0] {
+    WalkIdle  = 2'd0,
+    WalkRun   = 2'd1,
+    WalkDrain = 2'd2
+  } walk_state_e;
+
+  walk_state_e                    state_q;
+  maint_cmd_t                     cmd_q;
+  logic                           done_q;
+
+  // Offer to the tag pipeline
+  logic                           offer_valid_q;
+  walk_slot_t                     offer_slot_q;
+  logic                           offer_free;
+  logic                           load_first;
+  logic                           load_later;
+  logic                           first_ok;
+  logic                           later_ok;
+  set_idx_t                       first_set;
+
+  // First visits
+  set_idx_t                       cursor_q;
+  logic                           cursor_done_q;
+
+  // Slots offered, in flight or queued, each owning one queue place
+  logic        [ReserveWidth-1:0] reserved_q;
+  logic                           rsp_in;
+  logic                           rsp_dirty;
+  logic                           rsp_clean;
+
+  // Later visit in flight
+  logic                           later_busy_q;
+  set_idx_t                       later_set_q;
+  logic                           later_rsp;
+
+  // Sets with dirty ways left
+  walk_rsp_t                      queue_head;
+  logic                           queue_empty;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           queue_full;
+  logic        [ReserveWidth-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Write-backs still owed at the end of the walk
+  evict_vec_t                     retire_vec;
+  evict_vec_t                     snapshot_q;
+  evict_vec_t                     snapshot_left;
+  logic                           walk_start;
+  logic                           walk_end;
+
+  assign walk_start = maint_walk_start && (state_q == WalkIdle);
+
+  // Take results of walk slots
+  assign rsp_in = tag_walk_rsp_valid && (state_q == WalkRun);
+  assign rsp_dirty = rsp_in && (tag_walk_rsp.dirty_left != '0);
+  assign rsp_clean = rsp_in && (tag_walk_rsp.dirty_left == '0);
+  assign later_rsp = rsp_in && later_busy_q && (tag_walk_rsp.set == later_set_q);
+
+  // Choose the next offer, a later visit first
+  assign offer_free = !offer_valid_q || tag_walk_take_s0;
+  assign later_ok = (state_q == WalkRun) && !queue_empty && (!later_busy_q || later_rsp)
+      && (evict_walk_free_count != '0);
+  assign first_ok = (state_q == WalkRun) && !cursor_done_q && (reserved_q < ReserveLimit);
+  assign load_later = offer_free && later_ok;
+  assign load_first = walk_start || (offer_free && !later_ok && first_ok);
+  assign first_set = walk_start ? '0 : cursor_q;
+
+  // Hold the offer until it is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+      offer_slot_q  <= '0;
+    end else if (offer_free) begin
+      offer_valid_q <= load_first || load_later;
+      if (load_later) begin
+        offer_slot_q <= '{set: queue_head.set, ways: queue_head.dirty_left, again: 1'b1};
+      end else if (load_first) begin
+        offer_slot_q <= '{set: first_set, ways: '1, again: 1'b0};
+      end
+    end
+  end
+
+  // Step the first-visit cursor
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cursor_q      <= '0;
+      cursor_done_q <= 1'b0;
+    end else if (load_first) begin
+      cursor_q      <= first_set + 1'b1;
+      cursor_done_q <= (first_set == LastSet);
+    end
+  end
+
+  // Count reserved queue places. A result with dirty ways left keeps its
+  // place as a queue entry, so the queue never overflows.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else if (load_first != rsp_clean) begin
+      reserved_q <= load_first ? reserved_q + 1'b1 : reserved_q - 1'b1;
+    end
+  end
+
+  // Track the later visit in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      later_busy_q <= 1'b0;
+      later_set_q  <= '0;
+    end else if (load_later || later_rsp) begin
+      later_busy_q <= load_later;
+      if (load_later) begin
+        later_set_q <= queue_head.set;
+      end
+    end
+  end
+
+  // Queue sets with dirty ways left
+  lnd_fifo #(
+      .Width($bits(walk_rsp_t)),
+      .Depth(QueueDepth)
+  ) u_dirty_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rsp_dirty),
+      .push_data(tag_walk_rsp),
+      .pop      (load_later),
+      .head_data(queue_head),
+      .empty    (queue_empty),
+      .full     (queue_full),
+      .count    (queue_count)
+  );
+
+  // Snapshot the live entries once every result is in
+  assign walk_end = (state_q == WalkRun) && cursor_done_q && (reserved_q == '0);
+  assign retire_vec = evict_walk_retire_valid ? (evict_vec_t'(1) << evict_walk_retire_idx) : '0;
+  assign snapshot_left = snapshot_q & ~retire_vec;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_q <= '0;
+    end else if (walk_end) begin
+      snapshot_q <= evict_walk_live & ~retire_vec;
+    end else if (state_q == WalkDrain) begin
+      snapshot_q <= snapshot_left;
+    end
+  end
+
+  // Step the walk state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= WalkIdle;
+      done_q  <= 1'b0;
+    end else begin
+      done_q <= (state_q == WalkDrain) && (snapshot_left == '0);
+      case (state_q)
+        WalkIdle: begin
+          if (walk_start) begin
+            state_q <= WalkRun;
+          end
+        end
+        WalkRun: begin
+          if (walk_end) begin
+            state_q <= WalkDrain;
+          end
+        end
+        WalkDrain: begin
+          if (snapshot_left == '0) begin
+            state_q <= WalkIdle;
+          end
+        end
+        default: begin
+          state_q <= WalkIdle;
+        end
+      endcase
+    end
+  end
+
+  // Hold the command for the walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_q <= '0;
+    end else if (walk_start) begin
+      cmd_q <= maint_walk_cmd;
+    end
+  end
+
+  assign walk_tag_valid = offer_valid_q;
+  assign walk_tag_slot = offer_slot_q;
+  assign walk_tag_cmd = cmd_q;
+  assign walk_maint_done = done_q;
+
+endmodule
