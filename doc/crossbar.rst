@@ -18,18 +18,26 @@ A write sends one flit for each 32-byte half it carries, beat 0 first, and
 the link register keeps the first flit until the last one arrives. The
 whole line request is then written into the queue in one cycle.
 
-Ready counts queue entries, not flits. An entry is reserved when the last flit
-of a request is taken and freed when the slice commits it, so a request in
-the link register already holds its entry and no flit can be lost. Ready for a
-slice is high exactly while fewer than ``InQueueDepth`` entries are reserved.
-It comes from a counter register, so it does not depend on the port's valid
-in the same cycle.
+Ready counts queue entries and write data slots, not flits. An entry is
+reserved when the last flit of a request is taken and freed when the slice
+commits it, so a request in the link register already holds its entry and no
+flit can be lost. A write also reserves a data slot in the same way. For a
+read flit, ready for a slice is high exactly while fewer than ``InQueueDepth``
+entries are reserved. For a write flit it also needs fewer than
+``WriteDataDepth`` data slots reserved, so a read is taken while every data
+slot of its queue is held. Both counts come from counter registers, and ready
+depends only on them and on the write bit of the flit on offer, which the port
+drives from its link register. It does not depend on the port's valid in the
+same cycle.
 
 Input queues
 ------------
 
 Each slice has one input queue per port, 16 entries deep by default
-(``InQueueDepth``, any depth of one or more). A queue has three pointers.
+(``InQueueDepth``, any depth of one or more). A queue keeps the header of
+every request in its entry and the write data and strobes of each write in a
+separate data store of ``WriteDataDepth`` slots (4 by default, any depth of
+one or more). A read holds no data slot. A queue has three pointers.
 
 .. list-table::
    :header-rows: 1
@@ -57,15 +65,49 @@ presented in the cycle it arrives, so an unloaded request does not pay for the
 queue. It is written into the queue in the same cycle, whether or not it is
 issued.
 
-The entries are held in a two-port RAM of ``InQueueDepth`` × 641 bits. The RAM
-always reads the entry after the issue pointer, or the oldest entry on a
-rewind, and a register holds the entry on show until it is issued. The source
-of the next entry (the arriving request, the copy of the last pushed request,
-the RAM or the held register) is chosen a cycle ahead, so that only the valid
-waits for the link and an issue never reaches the RAM address in its own
-cycle. The RAM returns old data when the entry read is written in the same
-cycle, so the queue then takes the request from the copy of the last pushed
-request that the port's link keeps.
+The data store has its own write, issue and commit pointers, which move only
+for writes. Its write pointer steps when a write arrives, its commit pointer
+when a write is committed, and its issue pointer names the slot of the first
+write at or after the issue pointer. The issue pointer steps when a write is
+issued and goes back to the commit pointer on a rewind. A flag for each entry
+records whether it is a write, so that a commit knows whether it frees a slot.
+
+The headers are held in a two-port RAM of ``InQueueDepth`` × 65 bits and the
+write data in one of ``WriteDataDepth`` × 576 bits. Both RAMs always read the
+entry after the issue pointer, or the oldest entry on a rewind, and a register
+holds the entry on show until it is issued. The data RAM reads the slot of the
+next write, which is used only if the entry read is a write. The source of
+the next entry (the arriving request, the copy of the last pushed request, the
+RAMs or the held register) is chosen a cycle ahead, so that only the valid
+waits for the link and an issue never reaches a RAM address in its own cycle.
+The RAMs return old data when the entry read is written in the same cycle, so
+the queue then takes the request from the copy of the last pushed request
+that the port's link keeps. A header and its data slot are written in the same
+cycle, so this one case covers both. A presented read carries zero data and
+strobes.
+
+At the default depths both stores are small enough for the RAM wrapper to
+build them from registers. The sixteen queues hold these bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Per queue
+     - All 16 queues
+     - Built from
+   * - Headers, 16 × 65 bits
+     - 1,040
+     - 16,640
+     - registers
+   * - Write data and strobes, 4 × 576 bits
+     - 2,304
+     - 36,864
+     - registers
+
+With 16 slots of write data the line lookup rate of the throughput test is the
+same as with 16 whole-line entries. With 4 slots it stays above the target of
+3.6 (see the README for the measured rate).
 
 Response queues
 ---------------
@@ -108,7 +150,8 @@ Latency
 Reset
 -----
 
-All pointers, counters and valid registers are reset, and the queues come out
-of reset empty with every credit at the slice. The request link's ready is
-high in reset, because it only reflects free entries. This is safe because the
+All pointers, counters, entry flags and valid registers are reset, and the
+queues come out of reset empty with every credit at the slice. The request
+link's ready is high in reset, because it only reflects free entries and data
+slots. This is safe because the
 ports are reset with the crossbar and offer no flit while in reset.

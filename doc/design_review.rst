@@ -174,3 +174,175 @@ Second review
      - A reset synchronizer (asynchronous assertion, synchronous release)
        drives every reset flop of the block.
      - ``lnd_rst_sync`` in ``lnd_llc``; top tests ``top_reset_mid`` and ``top_first_cycle``
+
+Review of the maintenance, reclaim, prefill, ECC and counter parts
+------------------------------------------------------------------
+
+Before these parts were built, a reviewer who had no part in the plan read
+the requirements, the plan, the findings above and the specification of the
+built part, and hunted faults where the new parts meet the built pipeline.
+The reviewer recomputed the flush and hit-throughput budgets and found that
+they hold, the second with about 0.2% of margin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - A write misses, merges with a read from another port, installs dirty
+       and is acknowledged, and its way stays reserved until the read
+       replays. Software, having seen the B, starts a clean and invalidate
+       of the partition, and the walker reaches the set while the read waits
+       for response credit. If the walker skips every reserved way, the
+       command reports done with the acknowledged line still dirty.
+     - high
+     - Only a reserved way whose fill is not installed is skipped. An
+       installed reserved way is cleaned (reservation kept) or invalidated,
+       and the MSHR's next replay re-arms.
+     - Top test ``top_maint_install_gap``; slice walk tests; pipeline model
+       walk rules
+   * - 15
+     - A long prefill for P takes P's mask at its start. A frame-sync commit
+       moves four of P's ways to Q with reclaim, and the reclaim empties
+       them. The prefill then goes on allocating into those ways for about
+       200,000 cycles, evicting Q's lines.
+     - medium
+     - Each prefill line takes its partition's active mask in the cycle it
+       is sent to its slice. A line sent with an empty mask finishes without
+       fetching.
+     - Top test ``top_prefill_reclaim``
+   * - 16
+     - During a clean and invalidate, a written-back dirty line gets BRESP
+       SLVERR. Its entry has its B, so the command reports done although the
+       line is in neither the cache nor DRAM.
+     - medium
+     - ``MAINT_ERR`` is set with done when any write-back of the block got an
+       error response while the command ran. Done means every write-back
+       live at the end of each slice's walk has its B.
+     - Top test ``top_maint_wb_error``
+
+Review of the first release
+---------------------------
+
+The RTL and the measured figures of the first release were read against the
+requirements. These findings held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - Port 0 reads a run of misses and then holds RREADY low. Its response
+       queues in the slices fill and its next replay waits for credit. The
+       MSHRs offered one replay at a time, held until taken, so port 1's
+       misses in the same slice installed but never replayed, the 32 MSHRs
+       filled and every port's misses in that slice stopped.
+     - high
+     - Replays are picked only among MSHRs whose head target can be answered
+       now. An offered read whose port lost its credit is withdrawn.
+     - Top test ``top_rready_hold``; MSHR unit test
+   * - 18
+     - Every crossbar input-queue entry held a whole 641-bit line, also for
+       reads, so the 16 queues of 16 entries took 224 register-file macros,
+       about half of whose words were unused.
+     - medium
+     - Headers and write data are kept in separate stores. Reads take no
+       data storage, and the data store is sized by the throughput test.
+     - Crossbar unit test; top test ``top_throughput``
+   * - 19
+     - The whole block met 2.604 ns only by the synthesis layout estimate.
+       With ideal clocks it failed by 507 ps in the victim choice, the
+       response credits, the tag RAM enables, the S2 decision into the MSHR
+       byte merge, and the port's splitter, write tracker and ROB pick.
+     - high
+     - Each path was shortened in the RTL (see the README for the figures).
+     - ``make synth`` of the block and of one slice
+   * - 20
+     - Under random misses into small partition masks, address handshakes
+       waited up to about 1,000 cycles, and nothing showed that every port
+       kept making progress.
+     - medium
+     - The guarantee is stated in the specification (Progress under load)
+       and measured.
+     - Top test ``top_fairness``
+
+Review of the walk, prefill and replay rules
+--------------------------------------------
+
+The rules made precise for the maintenance walk, the prefill slot, the error
+reports, the counters and the replay pick were reviewed in the same way
+before they were tested, by a reviewer who had no part in them and read only
+the requirements, the plan and the specification. These findings held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - A port streams read hits to a slice while one of its misses waits
+       there to replay. Each returned beat lifts its credit just enough for
+       the next queued hit, which issues on the live count, so the registered
+       credit flag offers the replay only when the credit is gone again. The
+       read never returns, and more misses pile up towards 32 MSHRs.
+     - high
+     - While an MSHR's head read target for a port waits for credit, that
+       port's reads in the slice are held back, so the credit collects for
+       the replay.
+     - Slice test of the replay credit claim; top test ``top_rready_hold``
+   * - 22
+     - Three ports keep the eviction buffer full with dirty misses, and the
+       entry that frees always goes to the refused port miss that holds the
+       claim. A flush never gets an entry for its dirty lines and never
+       finishes.
+     - high
+     - When a walk and refused port misses both wait for an entry, the
+       entries that free go to them in turn.
+     - Slice walk test with a full eviction buffer; top test
+       ``top_maint_flush_hits``
+   * - 23
+     - With one later visit in flight a slice writes back about one line in
+       four to five cycles, half of what the eviction buffer can retire at a
+       short memory latency, and the target's drain term hides it.
+     - medium
+     - Up to three later visits in flight, each loaded only while more
+       entries are free than later visits are in flight. The write-back
+       rate of a flush is reported.
+     - Walker unit test ``maint_walk_1024``; top test ``top_maint_flush_time``
+   * - 24
+     - A write-back error that arrives in the last cycles before done is
+       seen by the engine only after its done.
+     - low
+     - The specification leaves errors within three cycles of acceptance
+       or done open.
+     - Specification (Maintenance)
+   * - 25
+     - A partition loses ways with reclaim and gets them back by a later
+       commit before the reclaim starts. The queued reclaim then removes the
+       partition's lines from ways in its active mask.
+     - low
+     - A queued reclaim drops every way its partition has in its active
+       mask.
+     - Engine unit test ``maint_1``
+   * - 26
+     - A later visit for a dirty way whose line was evicted meanwhile finds a
+       newer dirty line of the scope in the way and writes it back, although
+       the specification said such lines are not affected.
+     - low
+     - The specification says lines installed after the walk passed a set
+       may or may not be affected. No data is lost.
+     - Specification (Maintenance)

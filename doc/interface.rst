@@ -397,9 +397,11 @@ writing ``MAINT_CMD`` (see the register map). Commands run one at a time.
 
 The command walks every set of every slice once, the four slices together,
 while traffic goes on. A line is affected when it is in scope at the moment
-the walk reaches its set. Lines that are installed, or written and made
-dirty, in a set after the walk passed it are not affected, and neither is a
-line that is in an MSHR waiting for its fill. A line that is installed but
+the walk reaches its set. A line that is in an MSHR waiting for its fill is
+not affected. Lines that are installed, or written and made dirty, in a set
+after the walk passed it may or may not be affected: a walk that is still
+waiting for an eviction buffer entry to write back a dirty way of the set
+takes whatever line of its scope is dirty in that way when the entry frees. A line that is installed but
 whose MSHR still serves merged requests is handled like any other line: a
 clean writes it back and keeps it, an invalidate removes it, and the request
 still waiting on it fetches the line again.
@@ -414,7 +416,8 @@ and a line invalidated by the command reads from DRAM. If any write-back of
 the block got a BRESP other than OKAY between the acceptance of the command
 and its done, ``IRQ_STATUS.MAINT_ERR`` is set in the same cycle as
 ``MAINT_DONE``, because a line of the scope may then be in neither the cache
-nor DRAM. The error is also logged as every write-back error is.
+nor DRAM. An error response that arrives within three cycles of the
+acceptance or of the done may or may not be counted. The error is also logged as every write-back error is.
 
 Requests that meet a walk on one line are ordered in the line's slice like
 any other requests, and the data a read returns is never changed by a
@@ -423,9 +426,11 @@ the line from DRAM, which holds every write-back the cache started before the
 read. A write that follows a clean of its line makes the line dirty again.
 
 A command takes at most one tag-pipeline slot in four of its slice while port
-requests are waiting there, and any slot that nothing else wants. A flush of
-one partition in an idle slice of 1,024 sets therefore walks in about 1,030
-cycles, plus the time to write its dirty lines back.
+requests are waiting there, and any slot that nothing else wants. When a
+command and refused port misses both wait for an eviction buffer entry,
+the entries that free go to them in turn. A flush of one partition with
+every slice idle and 1,024 sets therefore walks in about 1,030 cycles, plus
+the time to write its dirty lines back.
 
 A command written while ``STATUS.MAINT_BUSY`` is set is refused with
 PSLVERR and changes nothing. A command written before every slice has
@@ -445,9 +450,13 @@ hittable until they are evicted.
 A reclaim is queued at the commit and runs as a walk like an invalidate
 command. Reclaims queued by several commits before the first of them starts
 are merged into one walk, which takes, for each partition, every way it lost
-in any of those commits. A queued reclaim waits for a running command and
-starts before any later command, and ``STATUS.MAINT_BUSY`` stays set while
-it is queued, so a command written meanwhile is refused. When the walk is
+in any of those commits. A queued reclaim waits for a running command. When a
+reclaim and an accepted command both wait to start, the reclaim starts
+first. ``STATUS.MAINT_BUSY`` stays set while a reclaim is queued, so a
+command written meanwhile is refused. A way that a partition gets back by a
+later commit before its reclaim starts is dropped from the queued reclaim.
+If it gets the way back while the reclaim walks, the sets not yet walked
+still lose that partition's lines in the way. When the walk is
 done, ``IRQ_STATUS.RECLAIM_DONE`` is set, with ``MAINT_ERR`` under the same
 rule as a command.
 
@@ -525,11 +534,15 @@ and raises ``IRQ_STATUS.ECC_ERR``.
        poison. A later read of the line from DRAM returns those bytes with
        OKAY. The log is the only record.
    * - A partial write over a bad granule
-     - The granule is written back with a code that keeps it uncorrectable,
-       and the write's B is SLVERR.
+     - The write's bytes are merged into the granule as read, the granule is
+       stored with a code that keeps it uncorrectable, and the write's B is
+       SLVERR. Later reads of the granule answer SLVERR. When the line is
+       written back, DRAM receives the merged bytes and the error is logged
+       as a write-back.
 
 The log keeps the first error since it was last cleared and counts every
-error. When several slices report an error in the same cycle, the
+data array access that found an uncorrectable error, one for each slice
+that reports one in a cycle. When several slices report an error in the same cycle, the
 lowest-numbered slice's address is kept. Writing 1 to ``IRQ_STATUS.ECC_ERR``
 clears the log. An error that is reported in the cycle of that write starts
 the new log.
@@ -541,13 +554,17 @@ Counters
 *n*. Each slice keeps its own count exactly: it rises when a miss of the
 partition installs a line, and falls when a line of the partition leaves by
 eviction, by an invalidating command or reclaim, or by a consume-once read.
-A read returns the sum of the four slices in that cycle. The counts are zero
-after reset and cannot be written.
+A read returns the sum of the four slices in that cycle, and a count
+follows its event by at most three cycles. Which line a miss evicts depends
+on timing, so the exact counts are for checking at quiet points, when no
+request is in flight. The counts are zero after reset and cannot be
+written.
 
 ``HIT_COUNT``\ *n* counts port line requests of partition *n*, the partition
 in AxUSER, that find their line in the cache, once for each line request.
 A request that merges into an MSHR, the replay of a request that waited for a
-fill, a prefill and a maintenance walk are not counted. The counters wrap at
+fill, a prefill and a maintenance walk are not counted. A request that is
+refused and retried is counted once, when a hit serves it. The counters wrap at
 2\ :sup:`32` and are cleared together by ``COUNTER_CTRL.CLEAR_HITS``.
 
 Progress under load

@@ -158,6 +158,10 @@ reserved. An access to it answers PSLVERR, reads zero and changes nothing.
 A write to a read-only register also answers PSLVERR and changes nothing.
 A write-only register reads as zero without an error. ``MAINT_CMD`` and
 ``PF_CTRL`` also refuse some writes with PSLVERR, as their fields below say.
+A refusal is decided by ``STATUS`` as it reads in the setup cycle of the
+write, so a write whose access phase falls in the cycle that
+``MAINT_BUSY`` clears is refused. A ``MAINT_CMD`` write is also refused when
+a commit in its setup cycle queues a reclaim.
 
 Fields
 ~~~~~~
@@ -325,11 +329,13 @@ Fields
    * - ``COUNTER_CTRL``
      - [0]
      - ``CLEAR_HITS``
-     - Write 1 to clear every ``HIT_COUNT``\ *n*
+     - Write 1 to clear every ``HIT_COUNT``\ *n*. Hits reported in the
+       cycle of the write count after the clear.
    * - ``COUNTER_CTRL``
      - [1]
      - ``CLEAR_CORR``
-     - Write 1 to clear ``ECC_CORR_COUNT``
+     - Write 1 to clear ``ECC_CORR_COUNT``. Corrections reported in the
+       cycle of the write count after the clear.
    * - ``OCCUPANCY``\ *n*
      - [16:0]
      - ``LINES``

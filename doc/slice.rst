@@ -22,10 +22,12 @@ Pipeline
        write the tag of an install
    * - S1
      - Take the forwarded state if the slot two ahead wrote this set. Compare
-       tags, look up the MSHRs and the eviction buffer, choose the victim
+       tags, look up the MSHRs and the eviction buffer, choose the victim, and
+       find the lines a walk slot covers. Every way's tag and owner go on to S2
    * - S2
-     - Decide: hit, merge, allocate, write around, replay, install or reject.
-       Update the MSHR, allocate an eviction entry, write the state RAM
+     - Decide: hit, merge, allocate, write around, replay, install, walk,
+       prefill or reject. Update the MSHR, allocate an eviction entry, write
+       the state RAM
    * - S3
      - Present the data array access: a read, a whole-granule write, or the
        read of a read-modify-write
@@ -37,10 +39,14 @@ Pipeline
      - First response beat, write ack, write of a read-modify-write, line data
        into the eviction buffer. A second response beat follows one cycle later
 
-The slot sources, in priority order, are MSHR installs, MSHR target replays and
-the four port input queues in round-robin order. The source list is a vector in
-``lnd_slice_pkg``, so further sources slot in between the replays and the port
-queues. A source is eligible only if none of the holds below applies to it.
+The slot sources, in priority order, are MSHR installs, MSHR target replays, the
+maintenance walker, the prefill queue and the four port input queues in
+round-robin order. The source list is a vector in ``lnd_slice_pkg``. A source is
+eligible only if none of the holds below applies to it. The walker takes a slot
+only when no port queue is eligible, except that a walker which has offered a
+slot for three cycles without a grant goes ahead of every other source. It
+therefore has one slot in four while the ports are busy, and every slot they
+leave.
 
 Tables
 ~~~~~~
@@ -233,3 +239,125 @@ Port promises
        granule that could not be corrected (written back poisoned)
 
 The first beat of an unloaded read hit is pushed six cycles after its S0 cycle.
+
+Walk slots
+----------
+
+A walk slot names a set, a way mask and whether it is a later visit. It is
+never rejected and never squashed, and its result (``tag_walk_rsp``) is
+registered one cycle after its S2, three cycles after the take.
+
+At S1 a way matches when it is valid, in the slot's mask and in the scope of
+the command: owned by the partition, with a line address inside the range
+rebuilt from tag, set and slice, or in the reclaim ways of its owner. A
+reserved way whose fill is not installed is not valid, so it never matches.
+
+.. list-table:: Walk slot at S2
+   :header-rows: 1
+
+   * - Lines of the slot
+     - First visit
+     - Later visit
+   * - Matching clean lines
+     - Invalidated by an invalidating command, kept otherwise
+     - Left alone
+   * - Lowest matching dirty line
+     - Written back like a dirty victim if an eviction entry can be had
+       (allocated at S2, read at S3, into the entry at S6), then clean, or
+       invalid for an invalidating command
+     - The same
+   * - Other matching dirty lines
+     - Returned in ``dirty_left`` for a later visit
+     - The same
+
+The eviction entry of a walk obeys the holder claim of a rejected port miss, so
+a walk takes an entry only while more than one is free when a port queue holds
+the claim. An invalidated way that is still reserved keeps its reserved bit, so
+its MSHR re-arms at its next replay and fetches the line again. Walk slots leave
+the RRPV unchanged, take no response credit, and obey the same-set gap and the
+partial-write holds like every slot.
+
+Prefill slots
+-------------
+
+The head of the slice's prefill queue issues at most one slot at a time. At S2
+a line that hits, or that an MSHR holds, is finished at once and leaves the
+state and the RRPV unchanged. A line that matches a partly written eviction
+entry, or that finds no MSHR, eviction entry or victim, is rejected and stays
+at the head. It waits for a wake-up or for its pool, like a rejected port
+request. Any other line is allocated like a read miss in the mask it carries,
+with one MSHR target marked prefill, and leaves the queue.
+
+The install of an MSHR whose head target is a prefill pops that target without
+a write ack and finishes the line. When the fill fails, the replay of the
+prefill target pops it and finishes the line with an error. A prefill slot
+takes no response credit and is never counted as a hit.
+
+Counters and data errors
+------------------------
+
+Every event below is registered one cycle after the S2 of its slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Raised by
+   * - ``tag_count_hit_valid``
+     - A port slot served by a tag hit, read or write, with the requester's
+       partition. Merges, replays, prefills and walks are not counted
+   * - ``tag_count_inc_valid``
+     - An install, with the MSHR's partition
+   * - ``tag_count_dec_ways``
+     - Every way whose valid line leaves at the S2 state write: the valid
+       victim of an allocating miss, the line a consume-once read drops, and
+       each line a walk invalidates. The owners come from the tag RAMs
+
+Data errors are reported one cycle after S5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Report
+   * - A read, hit or replay, with an uncorrectable granule among those read
+     - ``EccKindRead`` with the slot's line
+   * - A victim or walk read-out into the eviction buffer with an
+       uncorrectable granule
+     - ``EccKindWriteBack`` with the line written back
+   * - A partial write that poisons a granule (its B is SLVERR)
+     - ``EccKindPartial`` with the written line
+   * - Any data array read with a corrected granule
+     - ``tag_ctrl_ecc_corr_valid``
+
+Response credits
+----------------
+
+A read takes its beats from its port's credit count when it issues. A slot
+squashed at S0 or S1, and a read that ends at S2 without a response, return
+their beats one cycle later, so the S2 decision does not reach the counters.
+``tag_mshr_credit_ok`` tells the MSHRs, from a register, which ports have credit
+for a two-beat read. The MSHRs offer a read replay only for such a port, so a
+port that holds its response queue full does not hold back the replays of the
+other ports.
+
+Timing structure
+----------------
+
+The slice meets its clock with ideal clocks and unbuffered nets. These choices
+keep the S0 to S2 paths short:
+
+- S2 only selects among values that S1 registered. Every way's tag and owner
+  is registered into S2, and the victim or walked way arrives as a one-hot
+  select, so the line written back is a 16-way AND-OR at S2.
+- S1 chooses the victim both from the state RAM and from the forward register,
+  and the forward select, registered at S0 from a compare of each candidate's
+  set with the S2 set, picks one of the two results last.
+- The MSHR operation and index of a slot are formed from the slot alone.
+  Only their valid waits for the decision, so the MSHR merge decodes its
+  entry early.
+- The port grant is gated only by the fixed sources, and the RAM address is
+  an AND-OR of the candidates' sets under the one-hot grant. Each tag way keeps
+  an enable of its own, so that no one net drives the macros of every way.
+- Credits are updated from the one-hot grant and from returns registered a
+  cycle earlier.
