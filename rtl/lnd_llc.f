@@ -24,6 +24,7 @@ rtl/slice/lnd_evict_wdata.sv
 rtl/slice/lnd_evict.sv
 rtl/slice/lnd_mshr_entry.sv
 rtl/slice/lnd_mshr.sv
+rtl/slice/lnd_tag_pipe_flow.sv
 rtl/slice/lnd_tag_pipe_arb.sv
 rtl/slice/lnd_tag_pipe_victim.sv
 rtl/slice/lnd_tag_pipe_decide.sv

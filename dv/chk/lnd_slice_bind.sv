@@ -43,8 +43,8 @@ bind lnd_tag_pipe lnd_tag_pipe_chk #(
     .req_issue           (slice_xbar_req_issue),
     .req_commit          (slice_xbar_req_commit),
     .req_rewind          (slice_xbar_req_rewind),
-    .wait_mshr           (wait_mshr_q),
-    .wait_evict          (wait_evict_q),
+    .wait_mshr           (u_flow.wait_mshr_q),
+    .wait_evict          (u_flow.wait_evict_q),
     .holder_valid        (holder_valid_q),
     .holder_port         (holder_port_q),
     .mshr_free_count     (mshr_tag_free_count),
@@ -91,36 +91,41 @@ bind lnd_tag_pipe lnd_tag_pipe_chk #(
 );
 
 bind lnd_mshr lnd_mshr_chk u_lnd_mshr_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .entry_valid      (entry_valid),
-    .entry_line_addr  (entry_line_addr),
-    .entry_open       (entry_open),
-    .entry_install_req(entry_install_req),
-    .entry_replay_req (entry_replay_req),
-    .entry_head       (entry_head),
-    .entry_last       (entry_last),
-    .lookup_hit       (lookup_hit),
-    .free_count       (free_count_q),
-    .op_valid_s2      (tag_mshr_op_valid_s2),
-    .op_s2            (tag_mshr_op_s2),
-    .install_valid    (install_valid_q),
-    .install          (install_q),
-    .replay_valid     (replay_valid_q),
-    .replay           (replay_q),
-    .ar_valid         (mshr_evict_ar_valid),
-    .ar_ready         (evict_mshr_ar_ready),
-    .ar_addr          (mshr_evict_ar_addr),
-    .ar_id            (mshr_evict_ar_id),
-    .r_valid          (evict_mshr_r_valid),
-    .r_id             (evict_mshr_r_id)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .entry_valid       (entry_valid),
+    .entry_line_addr   (entry_line_addr),
+    .entry_open        (entry_open),
+    .entry_install_req (entry_install_req),
+    .entry_replay_req  (entry_replay_req),
+    .entry_head        (entry_head),
+    .entry_last        (entry_last),
+    .lookup_hit        (lookup_hit),
+    .free_count        (free_count_q),
+    .op_valid_s2       (tag_mshr_op_valid_s2),
+    .op_s2             (tag_mshr_op_s2),
+    .install_valid     (install_valid_q),
+    .install           (install_q),
+    .replay_valid      (replay_valid_q),
+    .replay            (replay_q),
+    .replay_offer_valid(mshr_tag_replay_valid),
+    .replay_take       (tag_mshr_replay_take_s0),
+    .credit_ok         (tag_mshr_credit_ok),
+    .ar_valid          (mshr_evict_ar_valid),
+    .ar_ready          (evict_mshr_ar_ready),
+    .ar_addr           (mshr_evict_ar_addr),
+    .ar_id             (mshr_evict_ar_id),
+    .r_valid           (evict_mshr_r_valid),
+    .r_id              (evict_mshr_r_id)
 );
 
 bind lnd_mshr_entry lnd_mshr_entry_chk u_lnd_mshr_entry_chk (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .phase(phase_q),
-    .busy (busy_q)
+    .busy(busy_q),
+    .head(entry_mshr_head),
+    .head_credit(head_credit_q)
 );
 
 bind lnd_slice lnd_part_count_chk #(

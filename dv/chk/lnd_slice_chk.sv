@@ -16,6 +16,10 @@ module lnd_slice_chk
     // eviction buffer
     input logic       [       NumEvict-1:0] evict_live,
     input logic       [EvictCountWidth-1:0] evict_free_count,
+    // prefill queue
+    input logic                             pf_pop,
+    input logic       [                1:0] pf_count,
+    input logic                             pf_done_valid,
     // crossbar
     input logic       [       NumPorts-1:0] req_valid,
     input logic       [       NumPorts-1:0] req_issue,
@@ -66,6 +70,12 @@ module lnd_slice_chk
       evict_live
   )) == NumEvict)
   else $error("lnd_slice: eviction free count out of step");
+
+  // The tag pipeline pops only a queued prefill line and reports one line at a time
+  assert property (@(posedge clk) disable iff (!rst_n) pf_pop |-> (pf_count != '0))
+  else $error("lnd_slice: prefill queue popped while empty");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pf_done_valid))
+  else $error("lnd_slice: prefill done unknown");
 
   // Issue only from a queue with an entry
   assert property (@(posedge clk) disable iff (!rst_n) (req_issue & ~req_valid) == '0)

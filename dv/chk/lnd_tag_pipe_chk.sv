@@ -46,15 +46,44 @@ module lnd_tag_pipe_chk
     input logic                                              rsp_first_valid_s6,
     input port_idx_t                                         rsp_first_port_s6,
     input logic                                              rsp_second_valid,
-    input port_idx_t                                         rsp_second_port
+    input port_idx_t                                         rsp_second_port,
+    // walk slots
+    input logic                                              walk_valid,
+    input logic                                              walk_take,
+    input logic                                              walk_rsp_valid,
+    input logic                                              accept_s2,
+    input logic                                              state_we_s2,
+    input set_state_t                                        state_new_s2,
+    input data_op_t                                          data_op_s2,
+    // prefill slots
+    input logic                                              pf_take,
+    input logic                                              pf_pop,
+    input slot_t                                             slot_s1,
+    // counters and credits
+    input logic                                              count_inc_s2,
+    input way_mask_t                                         count_dec_s2,
+    input logic       [       NumPorts-1:0]                  credit_ok
 );
 
   logic alloc_s2;
   logic replay_served_s2;
+  logic walk_s2;
+  logic prefill_s1;
+  logic prefill_s2;
+  way_mask_t dirty_cleared_s2;
+  way_mask_t valid_cleared_s2;
+  way_mask_t valid_set_s2;
 
   assign alloc_s2 = op_valid_s2 && (op_s2.op == MshrOpAlloc) && op_s2.allocating;
   assign replay_served_s2 = valid_s2 && (slot_s2.kind == SlotReplay) && hit_s2 &&
       !slot_s2.buffered && !slot_s2.fill_err && !slot_s2.ack;
+
+  assign walk_s2 = valid_s2 && (slot_s2.kind == SlotWalk);
+  assign prefill_s1 = valid_s1 && (slot_s1.kind == SlotPrefill);
+  assign prefill_s2 = valid_s2 && (slot_s2.kind == SlotPrefill);
+  assign dirty_cleared_s2 = state_we_s2 ? (state_s2.dirty & ~state_new_s2.dirty) : '0;
+  assign valid_cleared_s2 = state_we_s2 ? (state_s2.valid & ~state_new_s2.valid) : '0;
+  assign valid_set_s2 = state_we_s2 ? (state_new_s2.valid & ~state_s2.valid) : '0;
 
   // Only a valid line is dirty
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,5 +165,50 @@ module lnd_tag_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n) (rsp_first_valid_s6 && rsp_second_valid) |->
       (rsp_first_port_s6 != rsp_second_port))
   else $error("lnd_tag_pipe: two response beats for one port in a cycle");
+
+  // A walk slot is offered, never rejected, and returns one result three cycles after its take
+  assert property (@(posedge clk) disable iff (!rst_n) walk_take |-> walk_valid)
+  else $error("lnd_tag_pipe: walk slot taken while none is offered");
+  assert property (@(posedge clk) disable iff (!rst_n) walk_s2 |-> accept_s2)
+  else $error("lnd_tag_pipe: walk slot rejected");
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid == $past(walk_take, 3))
+  else $error("lnd_tag_pipe: walk result out of step with the taken slots");
+
+  // A walk clears dirty only on the way it writes back through an eviction entry in that slot
+  assert property (@(posedge clk) disable iff (!rst_n) (walk_s2 && (dirty_cleared_s2 != '0)) |->
+      (tag_evict_alloc_ok(
+      evict_alloc_valid_s2, data_op_s2
+  ) && (dirty_cleared_s2 == way_mask_t'(1 << data_op_s2.way))))
+  else $error("lnd_tag_pipe: walk cleared a dirty way without a write-back");
+
+  // One prefill slot in flight, popped only by an accepted prefill slot
+  assert property (@(posedge clk) disable iff (!rst_n) pf_take |-> (!prefill_s1 && !prefill_s2))
+  else $error("lnd_tag_pipe: second prefill slot in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) pf_pop |-> (prefill_s2 && accept_s2))
+  else $error("lnd_tag_pipe: prefill queue popped without an accepted prefill slot");
+  assert property (@(posedge clk) disable iff (!rst_n) (prefill_s2 && op_valid_s2) |->
+      ((op_s2.op == MshrOpAlloc) && op_s2.target.prefill && op_s2.allocating))
+  else $error("lnd_tag_pipe: prefill slot made another MSHR update than an allocation");
+
+  // Occupancy events are exactly the valid bits the state write clears and sets
+  assert property (@(posedge clk) disable iff (!rst_n) count_dec_s2 == (valid_s2 ? valid_cleared_s2 : '0))
+  else $error("lnd_tag_pipe: occupancy decrements differ from the lines that left");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_inc_s2 == (valid_s2 && (valid_set_s2 != '0)))
+  else $error("lnd_tag_pipe: occupancy increment differs from the lines installed");
+  assert property (@(posedge clk) disable iff (!rst_n) count_inc_s2 |->
+      ((slot_s2.kind == SlotInstall) && (valid_set_s2 == way_mask_t'(1 << slot_s2.way))))
+  else $error("lnd_tag_pipe: a line became valid outside its install");
+
+  // The MSHRs see credit for a two-beat read exactly when the counter holds it
+  for (genvar port = 0; port < NumPorts; port++) begin : g_credit_ok
+    assert property (@(posedge clk) disable iff (!rst_n)
+        credit_ok[port] == (credit[port] >= CreditWidth'(BeatsPerLine)))
+    else $error("lnd_tag_pipe: credit flag of port %0d out of step", port);
+  end
+
+  function automatic bit tag_evict_alloc_ok(logic alloc_valid, data_op_t op);
+    return alloc_valid && op.evict && op.evict_victim && op.da_valid && !op.da_write;
+  endfunction
 
 endmodule

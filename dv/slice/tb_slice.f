@@ -13,9 +13,12 @@ dv/chk/lnd_slice_chk.sv
 dv/chk/lnd_tag_pipe_chk.sv
 dv/chk/lnd_mshr_chk.sv
 dv/chk/lnd_mshr_entry_chk.sv
+dv/chk/lnd_part_count_chk.sv
+dv/chk/lnd_maint_walk_chk.sv
 dv/chk/lnd_common_bind.sv
 dv/chk/lnd_mem_bind.sv
 dv/chk/lnd_slice_bind.sv
+dv/chk/lnd_maint_bind.sv
 dv/model/lnd_ref_model_pkg.sv
 dv/bfm/lnd_axi_mem_bfm.sv
 dv/slice/tb_slice_env.sv

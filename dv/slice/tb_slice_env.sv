@@ -30,72 +30,88 @@ module tb_slice_env
   localparam logic [1:0] BothHalves = 2'b11;
 
   // Crossbar side
-  logic      [  NumPorts-1:0] xbar_slice_req_valid;
-  line_req_t [  NumPorts-1:0] xbar_slice_req;
-  logic      [  NumPorts-1:0] slice_xbar_req_issue;
-  logic      [  NumPorts-1:0] slice_xbar_req_commit;
-  logic      [  NumPorts-1:0] slice_xbar_req_rewind;
-  logic      [  NumPorts-1:0] slice_xbar_rsp_valid;
-  rsp_beat_t [  NumPorts-1:0] slice_xbar_rsp_beat;
-  logic      [  NumPorts-1:0] xbar_slice_rsp_credit;
-  logic      [  NumPorts-1:0] slice_xbar_wack_valid;
-  wack_t     [  NumPorts-1:0] slice_xbar_wack;
+  logic       [  NumPorts-1:0] xbar_slice_req_valid;
+  line_req_t  [  NumPorts-1:0] xbar_slice_req;
+  logic       [  NumPorts-1:0] slice_xbar_req_issue;
+  logic       [  NumPorts-1:0] slice_xbar_req_commit;
+  logic       [  NumPorts-1:0] slice_xbar_req_rewind;
+  logic       [  NumPorts-1:0] slice_xbar_rsp_valid;
+  rsp_beat_t  [  NumPorts-1:0] slice_xbar_rsp_beat;
+  logic       [  NumPorts-1:0] xbar_slice_rsp_credit;
+  logic       [  NumPorts-1:0] slice_xbar_wack_valid;
+  wack_t      [  NumPorts-1:0] slice_xbar_wack;
 
   // Control side
-  logic                       slice_ctrl_clear_done;
-  logic                       slice_ctrl_wb_err_valid;
-  wb_err_t                    slice_ctrl_wb_err;
+  logic                        slice_ctrl_clear_done;
+  logic                        slice_ctrl_wb_err_valid;
+  wb_err_t                     slice_ctrl_wb_err;
+  logic                        slice_ctrl_hit_valid;
+  part_id_t                    slice_ctrl_hit_part;
+  part_occ_t                   slice_ctrl_occ;
+  logic                        slice_ctrl_ecc_err_valid;
+  ecc_err_t                    slice_ctrl_ecc_err;
+  logic                        slice_ctrl_ecc_corr_valid;
+
+  // Maintenance walker and prefill queue
+  logic                        maint_slice_start;
+  maint_cmd_t                  maint_slice_cmd;
+  logic                        slice_maint_done;
+  logic                        stash_slice_pf_valid;
+  pf_req_t                     stash_slice_pf;
+  logic                        slice_stash_pf_ready;
+  logic                        slice_stash_pf_done_valid;
+  logic                        slice_stash_pf_done_err;
 
   // Memory side
-  logic                       m_axi_awvalid;
-  logic                       m_axi_awready;
-  logic      [MemIdWidth-1:0] m_axi_awid;
-  logic      [ AddrWidth-1:0] m_axi_awaddr;
-  logic      [           7:0] m_axi_awlen;
-  logic      [           2:0] m_axi_awsize;
-  logic      [           1:0] m_axi_awburst;
-  logic      [           3:0] m_axi_awcache;
-  logic      [           2:0] m_axi_awprot;
-  logic                       m_axi_wvalid;
-  logic                       m_axi_wready;
-  logic      [ DataWidth-1:0] m_axi_wdata;
-  logic      [ StrbWidth-1:0] m_axi_wstrb;
-  logic                       m_axi_wlast;
-  logic                       m_axi_bvalid;
-  logic                       m_axi_bready;
-  logic      [MemIdWidth-1:0] m_axi_bid;
-  logic      [           1:0] m_axi_bresp;
-  logic                       m_axi_arvalid;
-  logic                       m_axi_arready;
-  logic      [MemIdWidth-1:0] m_axi_arid;
-  logic      [ AddrWidth-1:0] m_axi_araddr;
-  logic      [           7:0] m_axi_arlen;
-  logic      [           2:0] m_axi_arsize;
-  logic      [           1:0] m_axi_arburst;
-  logic      [           3:0] m_axi_arcache;
-  logic      [           2:0] m_axi_arprot;
-  logic                       m_axi_rvalid;
-  logic                       m_axi_rready;
-  logic      [MemIdWidth-1:0] m_axi_rid;
-  logic      [ DataWidth-1:0] m_axi_rdata;
-  logic      [           1:0] m_axi_rresp;
-  logic                       m_axi_rlast;
+  logic                        m_axi_awvalid;
+  logic                        m_axi_awready;
+  logic       [MemIdWidth-1:0] m_axi_awid;
+  logic       [ AddrWidth-1:0] m_axi_awaddr;
+  logic       [           7:0] m_axi_awlen;
+  logic       [           2:0] m_axi_awsize;
+  logic       [           1:0] m_axi_awburst;
+  logic       [           3:0] m_axi_awcache;
+  logic       [           2:0] m_axi_awprot;
+  logic                        m_axi_wvalid;
+  logic                        m_axi_wready;
+  logic       [ DataWidth-1:0] m_axi_wdata;
+  logic       [ StrbWidth-1:0] m_axi_wstrb;
+  logic                        m_axi_wlast;
+  logic                        m_axi_bvalid;
+  logic                        m_axi_bready;
+  logic       [MemIdWidth-1:0] m_axi_bid;
+  logic       [           1:0] m_axi_bresp;
+  logic                        m_axi_arvalid;
+  logic                        m_axi_arready;
+  logic       [MemIdWidth-1:0] m_axi_arid;
+  logic       [ AddrWidth-1:0] m_axi_araddr;
+  logic       [           7:0] m_axi_arlen;
+  logic       [           2:0] m_axi_arsize;
+  logic       [           1:0] m_axi_arburst;
+  logic       [           3:0] m_axi_arcache;
+  logic       [           2:0] m_axi_arprot;
+  logic                        m_axi_rvalid;
+  logic                        m_axi_rready;
+  logic       [MemIdWidth-1:0] m_axi_rid;
+  logic       [ DataWidth-1:0] m_axi_rdata;
+  logic       [           1:0] m_axi_rresp;
+  logic                        m_axi_rlast;
 
   // Memory model side of the R and B hold stage
-  logic                       memory_rvalid;
-  logic                       memory_rready;
-  logic      [MemIdWidth-1:0] memory_rid;
-  logic      [ DataWidth-1:0] memory_rdata;
-  logic      [           1:0] memory_rresp;
-  logic                       memory_rlast;
-  logic                       memory_bvalid;
-  logic                       memory_bready;
-  logic      [MemIdWidth-1:0] memory_bid;
-  logic      [           1:0] memory_bresp;
+  logic                        memory_rvalid;
+  logic                        memory_rready;
+  logic       [MemIdWidth-1:0] memory_rid;
+  logic       [ DataWidth-1:0] memory_rdata;
+  logic       [           1:0] memory_rresp;
+  logic                        memory_rlast;
+  logic                        memory_bvalid;
+  logic                        memory_bready;
+  logic       [MemIdWidth-1:0] memory_bid;
+  logic       [           1:0] memory_bresp;
 
   // Local reset for recovery after a hang
-  logic                       local_rst_n;
-  logic                       dut_rst_n;
+  logic                        local_rst_n;
+  logic                        dut_rst_n;
   assign dut_rst_n = rst_n && local_rst_n;
 
   lnd_slice #(
@@ -103,54 +119,68 @@ module tb_slice_env
       .SetsPerSlice (SetsPerSlice),
       .RspQueueDepth(RspQueueDepth)
   ) u_slice (
-      .clk                    (clk),
-      .rst_n                  (dut_rst_n),
-      .xbar_slice_req_valid   (xbar_slice_req_valid),
-      .xbar_slice_req         (xbar_slice_req),
-      .slice_xbar_req_issue   (slice_xbar_req_issue),
-      .slice_xbar_req_commit  (slice_xbar_req_commit),
-      .slice_xbar_req_rewind  (slice_xbar_req_rewind),
-      .slice_xbar_rsp_valid   (slice_xbar_rsp_valid),
-      .slice_xbar_rsp_beat    (slice_xbar_rsp_beat),
-      .xbar_slice_rsp_credit  (xbar_slice_rsp_credit),
-      .slice_xbar_wack_valid  (slice_xbar_wack_valid),
-      .slice_xbar_wack        (slice_xbar_wack),
-      .slice_ctrl_clear_done  (slice_ctrl_clear_done),
-      .slice_ctrl_wb_err_valid(slice_ctrl_wb_err_valid),
-      .slice_ctrl_wb_err      (slice_ctrl_wb_err),
-      .m_axi_awvalid          (m_axi_awvalid),
-      .m_axi_awready          (m_axi_awready),
-      .m_axi_awid             (m_axi_awid),
-      .m_axi_awaddr           (m_axi_awaddr),
-      .m_axi_awlen            (m_axi_awlen),
-      .m_axi_awsize           (m_axi_awsize),
-      .m_axi_awburst          (m_axi_awburst),
-      .m_axi_awcache          (m_axi_awcache),
-      .m_axi_awprot           (m_axi_awprot),
-      .m_axi_wvalid           (m_axi_wvalid),
-      .m_axi_wready           (m_axi_wready),
-      .m_axi_wdata            (m_axi_wdata),
-      .m_axi_wstrb            (m_axi_wstrb),
-      .m_axi_wlast            (m_axi_wlast),
-      .m_axi_bvalid           (m_axi_bvalid),
-      .m_axi_bready           (m_axi_bready),
-      .m_axi_bid              (m_axi_bid),
-      .m_axi_bresp            (m_axi_bresp),
-      .m_axi_arvalid          (m_axi_arvalid),
-      .m_axi_arready          (m_axi_arready),
-      .m_axi_arid             (m_axi_arid),
-      .m_axi_araddr           (m_axi_araddr),
-      .m_axi_arlen            (m_axi_arlen),
-      .m_axi_arsize           (m_axi_arsize),
-      .m_axi_arburst          (m_axi_arburst),
-      .m_axi_arcache          (m_axi_arcache),
-      .m_axi_arprot           (m_axi_arprot),
-      .m_axi_rvalid           (m_axi_rvalid),
-      .m_axi_rready           (m_axi_rready),
-      .m_axi_rid              (m_axi_rid),
-      .m_axi_rdata            (m_axi_rdata),
-      .m_axi_rresp            (m_axi_rresp),
-      .m_axi_rlast            (m_axi_rlast)
+      .clk                      (clk),
+      .rst_n                    (dut_rst_n),
+      .xbar_slice_req_valid     (xbar_slice_req_valid),
+      .xbar_slice_req           (xbar_slice_req),
+      .slice_xbar_req_issue     (slice_xbar_req_issue),
+      .slice_xbar_req_commit    (slice_xbar_req_commit),
+      .slice_xbar_req_rewind    (slice_xbar_req_rewind),
+      .slice_xbar_rsp_valid     (slice_xbar_rsp_valid),
+      .slice_xbar_rsp_beat      (slice_xbar_rsp_beat),
+      .xbar_slice_rsp_credit    (xbar_slice_rsp_credit),
+      .slice_xbar_wack_valid    (slice_xbar_wack_valid),
+      .slice_xbar_wack          (slice_xbar_wack),
+      .slice_ctrl_clear_done    (slice_ctrl_clear_done),
+      .slice_ctrl_wb_err_valid  (slice_ctrl_wb_err_valid),
+      .slice_ctrl_wb_err        (slice_ctrl_wb_err),
+      .slice_ctrl_hit_valid     (slice_ctrl_hit_valid),
+      .slice_ctrl_hit_part      (slice_ctrl_hit_part),
+      .slice_ctrl_occ           (slice_ctrl_occ),
+      .slice_ctrl_ecc_err_valid (slice_ctrl_ecc_err_valid),
+      .slice_ctrl_ecc_err       (slice_ctrl_ecc_err),
+      .slice_ctrl_ecc_corr_valid(slice_ctrl_ecc_corr_valid),
+      .maint_slice_start        (maint_slice_start),
+      .maint_slice_cmd          (maint_slice_cmd),
+      .slice_maint_done         (slice_maint_done),
+      .stash_slice_pf_valid     (stash_slice_pf_valid),
+      .stash_slice_pf           (stash_slice_pf),
+      .slice_stash_pf_ready     (slice_stash_pf_ready),
+      .slice_stash_pf_done_valid(slice_stash_pf_done_valid),
+      .slice_stash_pf_done_err  (slice_stash_pf_done_err),
+      .m_axi_awvalid            (m_axi_awvalid),
+      .m_axi_awready            (m_axi_awready),
+      .m_axi_awid               (m_axi_awid),
+      .m_axi_awaddr             (m_axi_awaddr),
+      .m_axi_awlen              (m_axi_awlen),
+      .m_axi_awsize             (m_axi_awsize),
+      .m_axi_awburst            (m_axi_awburst),
+      .m_axi_awcache            (m_axi_awcache),
+      .m_axi_awprot             (m_axi_awprot),
+      .m_axi_wvalid             (m_axi_wvalid),
+      .m_axi_wready             (m_axi_wready),
+      .m_axi_wdata              (m_axi_wdata),
+      .m_axi_wstrb              (m_axi_wstrb),
+      .m_axi_wlast              (m_axi_wlast),
+      .m_axi_bvalid             (m_axi_bvalid),
+      .m_axi_bready             (m_axi_bready),
+      .m_axi_bid                (m_axi_bid),
+      .m_axi_bresp              (m_axi_bresp),
+      .m_axi_arvalid            (m_axi_arvalid),
+      .m_axi_arready            (m_axi_arready),
+      .m_axi_arid               (m_axi_arid),
+      .m_axi_araddr             (m_axi_araddr),
+      .m_axi_arlen              (m_axi_arlen),
+      .m_axi_arsize             (m_axi_arsize),
+      .m_axi_arburst            (m_axi_arburst),
+      .m_axi_arcache            (m_axi_arcache),
+      .m_axi_arprot             (m_axi_arprot),
+      .m_axi_rvalid             (m_axi_rvalid),
+      .m_axi_rready             (m_axi_rready),
+      .m_axi_rid                (m_axi_rid),
+      .m_axi_rdata              (m_axi_rdata),
+      .m_axi_rresp              (m_axi_rresp),
+      .m_axi_rlast              (m_axi_rlast)
   );
 
   lnd_axi_mem_bfm #(
@@ -227,6 +257,35 @@ module tb_slice_env
   assign m_axi_bid     = b_stage_on ? b_stage_rsp.id : memory_bid;
   assign m_axi_bresp   = b_stage_on ? b_stage_rsp.resp : memory_bresp;
   assign memory_bready = b_stage_on ? 1'b1 : m_axi_bready;
+
+  // Bit flips in the data array: the column RAM of a bank and granule holds the line of set S and
+  // way W at row (S / 4) * 16 + W, as {check[7:0], data[63:0]} of the granule
+  localparam int CodeBits = 72;
+  event flip_event;
+  int flip_bank;
+  int flip_column;
+  int flip_row;
+  logic [CodeBits-1:0] flip_mask;
+
+  for (genvar bank = 0; bank < 4; bank++) begin : g_flip_bank
+    for (genvar column = 0; column < GranulesPerLine; column++) begin : g_flip_column
+      always @(flip_event) begin
+        if (flip_bank == bank && flip_column == column) begin
+          u_slice.u_data_array.g_bank[bank].g_column[column].u_ram.g_array.flip_bits(flip_row,
+                                                                                     flip_mask);
+        end
+      end
+    end
+  end
+
+  task automatic flip_data(int unsigned set, int way, int granule, logic [CodeBits-1:0] mask);
+    flip_bank = int'(set % 4);
+    flip_column = granule;
+    flip_row = int'(set / 4) * NumWays + way;
+    flip_mask = mask;
+    ->flip_event;
+    #0;
+  endtask
 
   // Request as a test hands it over
   typedef struct {
@@ -317,6 +376,16 @@ module tb_slice_env
   // Write-back error reports
   line_addr_t wb_err_expect[$];
   int failed_log_seen;
+
+  // Control-side events: hits per partition, data error reports, walker and
+  // prefill completions
+  int unsigned hits_seen[NumParts];
+  ecc_err_t ecc_seen[$];
+  int unsigned ecc_corr_seen;
+  int unsigned maint_done_seen;
+  int unsigned pf_done_seen;
+  int unsigned pf_err_seen;
+  pf_req_t pf_pending[$];
 
   // Counts
   int unsigned protocol_errors;
@@ -713,6 +782,34 @@ module tb_slice_env
     end
   endfunction
 
+  // Count the control-side events and move the prefill queue
+  function automatic void watch_control();
+    if (slice_ctrl_hit_valid === 1'b1) hits_seen[slice_ctrl_hit_part]++;
+    if (slice_ctrl_ecc_err_valid === 1'b1) begin
+      ecc_seen.push_back(slice_ctrl_ecc_err);
+      if (trace) begin
+        $display("%s %0d: data error line %h kind %0d", name, cycle, slice_ctrl_ecc_err.line_addr,
+                 slice_ctrl_ecc_err.kind);
+      end
+    end
+    if (slice_ctrl_ecc_corr_valid === 1'b1) ecc_corr_seen++;
+    if (slice_maint_done === 1'b1) maint_done_seen++;
+    if (slice_stash_pf_done_valid === 1'b1) begin
+      pf_done_seen++;
+      if (slice_stash_pf_done_err === 1'b1) pf_err_seen++;
+      if (trace) begin
+        $display("%s %0d: prefill line done%s", name, cycle,
+                 slice_stash_pf_done_err ? " with error" : "");
+      end
+    end
+    if (stash_slice_pf_valid === 1'b1 && slice_stash_pf_ready === 1'b1) begin
+      if (trace) $display("%s %0d: prefill line %h sent", name, cycle, pf_pending[0].line_addr);
+      void'(pf_pending.pop_front());
+    end
+    stash_slice_pf_valid <= pf_pending.size() > 0;
+    stash_slice_pf <= pf_pending.size() > 0 ? pf_pending[0] : '0;
+  endfunction
+
   // Control outputs are never unknown out of reset
   function automatic void check_known();
     if ($isunknown(slice_xbar_req_issue)) error("slice_xbar_req_issue unknown");
@@ -722,6 +819,13 @@ module tb_slice_env
     if ($isunknown(slice_xbar_wack_valid)) error("slice_xbar_wack_valid unknown");
     if ($isunknown(slice_ctrl_clear_done)) error("slice_ctrl_clear_done unknown");
     if ($isunknown(slice_ctrl_wb_err_valid)) error("slice_ctrl_wb_err_valid unknown");
+    if ($isunknown(slice_ctrl_hit_valid)) error("slice_ctrl_hit_valid unknown");
+    if ($isunknown(slice_ctrl_occ)) error("slice_ctrl_occ unknown");
+    if ($isunknown(slice_ctrl_ecc_err_valid)) error("slice_ctrl_ecc_err_valid unknown");
+    if ($isunknown(slice_ctrl_ecc_corr_valid)) error("slice_ctrl_ecc_corr_valid unknown");
+    if ($isunknown(slice_maint_done)) error("slice_maint_done unknown");
+    if ($isunknown(slice_stash_pf_ready)) error("slice_stash_pf_ready unknown");
+    if ($isunknown(slice_stash_pf_done_valid)) error("slice_stash_pf_done_valid unknown");
     if ($isunknown({m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready})) begin
       error($sformatf(
             "memory-side VALID or READY unknown (ar %b aw %b w %b r %b b %b)",
@@ -783,6 +887,8 @@ module tb_slice_env
       b_stage_on            <= 1'b0;
       b_stage_valid         <= 1'b0;
       b_stage_rsp           <= '0;
+      stash_slice_pf_valid  <= 1'b0;
+      stash_slice_pf        <= '0;
       r_held.delete();
       b_held.delete();
 
@@ -796,6 +902,7 @@ module tb_slice_env
       if (cycle % 1024 == 0) model.check_obligations(cycle, 4000);
       watch_memory();
       watch_wb_errors();
+      watch_control();
       step_r_stage();
       step_b_stage();
       for (int port = 0; port < NumPorts; port++) begin
@@ -972,6 +1079,11 @@ module tb_slice_env
   // Reset the slice and memory model after a hang, dropping everything in flight
   task automatic recover();
     $display("%s: resetting the slice after a hang", name);
+    reset_slice();
+  endtask
+
+  // Reset the slice and memory model; the slice is empty afterwards
+  task automatic reset_slice();
     @(negedge clk);
     local_rst_n = 1'b0;
     tick(4);
@@ -988,6 +1100,8 @@ module tb_slice_env
     open_reads.delete();
     open_writes.delete();
     aw_order.delete();
+    pf_pending.delete();
+    maint_slice_start = 1'b0;
     wb_err_expect.delete();
     memory_open_reads  = 0;
     memory_open_writes = 0;
@@ -1076,6 +1190,8 @@ module tb_slice_env
     tests_passed = 0;
     tests_failed = 0;
     local_rst_n = 1'b1;
+    maint_slice_start = 1'b0;
+    maint_slice_cmd = '0;
     cycle = 0;
     next_id = 0;
     model = new(name);

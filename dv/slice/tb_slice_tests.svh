@@ -1630,6 +1630,8 @@ task automatic test_wake_window_sweep();
   test_end();
 endtask
 
+`include "tb_slice_maint_tests.svh"
+
 // Run every test, or only those named by +test=NAME
 function automatic bit selected(string test);
   string only;
@@ -1667,5 +1669,13 @@ task automatic run_tests();
   if (selected("forward_same_set")) test_forward_same_set();
   if (selected("resources_at_issue")) test_resources_at_issue();
   if (selected("wake_window_sweep")) test_wake_window_sweep();
+  if (selected("walk_scope")) test_walk_scope();
+  if (selected("walk_idle_time")) test_walk_idle_time();
+  if (selected("walk_rearm")) test_walk_rearm();
+  if (selected("prefill")) test_prefill();
+  if (selected("counters")) test_counters();
+  if (selected("ecc_reports")) test_ecc_reports();
+  if (selected("held_credits_replays")) test_held_credits_replays();
+  if (selected("hits_under_walk")) test_hits_under_walk();
 endtask
 

@@ -117,6 +117,7 @@ module lnd_slice
 
   // Replay credit
   logic [NumPorts-1:0] tag_mshr_credit_ok;
+  logic [NumPorts-1:0] mshr_tag_credit_wait;
 
   // Maintenance walker
   logic walk_tag_valid;
@@ -209,6 +210,7 @@ module lnd_slice
       .tag_ctrl_ecc_err(slice_ctrl_ecc_err),
       .tag_ctrl_ecc_corr_valid(slice_ctrl_ecc_corr_valid),
       .tag_mshr_credit_ok(tag_mshr_credit_ok),
+      .mshr_tag_credit_wait(mshr_tag_credit_wait),
       .tag_mshr_lookup_addr_s1(tag_mshr_lookup_addr_s1),
       .mshr_tag_match_s1(mshr_tag_match_s1),
       .mshr_tag_open(mshr_tag_open),
@@ -276,6 +278,7 @@ module lnd_slice
       .tag_mshr_replay_take_s0(tag_mshr_replay_take_s0),
       .tag_mshr_wake(tag_mshr_wake),
       .tag_mshr_credit_ok(tag_mshr_credit_ok),
+      .mshr_tag_credit_wait(mshr_tag_credit_wait),
       .mshr_evict_pin_valid(mshr_evict_pin_valid),
       .mshr_evict_pin_idx(mshr_evict_pin_idx),
       .mshr_evict_copy_valid(mshr_evict_copy_valid),

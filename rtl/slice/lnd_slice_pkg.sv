@@ -82,6 +82,8 @@ package lnd_slice_pkg;
   //   last: the MSHR's last target
   //   fill_err: the MSHR's fill failed
   //   buffered: the data come from the MSHR's line buffer
+  //   prefill: replay of the prefill target of a failed fill
+  //   again: a later walk visit; a walk slot carries its ways in hdr.mask
   typedef struct packed {
     slot_kind_e kind;
     port_idx_t  port;
@@ -92,6 +94,8 @@ package lnd_slice_pkg;
     logic       last;
     logic       fill_err;
     logic       buffered;
+    logic       prefill;
+    logic       again;
   } slot_t;
 
   // Line data carried with a slot
@@ -163,6 +167,7 @@ package lnd_slice_pkg;
   //   rsp_err: the fill failed
   //   evict: line into the eviction buffer at S6, victim data from the array
   //   when evict_victim is set, else the slot's data and strobes
+  //   line_addr, ecc_kind: line and kind of an uncorrectable error in the read
   typedef struct packed {
     logic       da_valid;
     logic       da_write;
@@ -181,6 +186,8 @@ package lnd_slice_pkg;
     logic       evict;
     logic       evict_victim;
     evict_idx_t evict_idx;
+    line_addr_t line_addr;
+    ecc_kind_e  ecc_kind;
   } data_op_t;
 
   typedef enum logic [2:0] {

@@ -24,7 +24,32 @@ module lnd_tag_pipe
     output logic          [       NumPorts-1:0] slice_xbar_wack_valid,
     output wack_t         [       NumPorts-1:0] slice_xbar_wack,
     output logic                                tag_ctrl_clear_done,
+    // maintenance walker
+    input  logic                                walk_tag_valid,
+    input  walk_slot_t                          walk_tag_slot,
+    input  maint_cmd_t                          walk_tag_cmd,
+    output logic                                tag_walk_take_s0,
+    output logic                                tag_walk_rsp_valid,
+    output walk_rsp_t                           tag_walk_rsp,
+    // prefill queue
+    input  logic                                pf_tag_valid,
+    input  pf_req_t                             pf_tag_req,
+    output logic                                tag_pf_pop,
+    output logic                                tag_pf_done_valid,
+    output logic                                tag_pf_done_err,
+    // counters and data errors
+    output logic                                tag_count_hit_valid,
+    output part_id_t                            tag_count_hit_part,
+    output logic                                tag_count_inc_valid,
+    output part_id_t                            tag_count_inc_part,
+    output way_mask_t                           tag_count_dec_ways,
+    output part_id_t      [        NumWays-1:0] tag_count_dec_owner,
+    output logic                                tag_ctrl_ecc_err_valid,
+    output ecc_err_t                            tag_ctrl_ecc_err,
+    output logic                                tag_ctrl_ecc_corr_valid,
     // MSHRs
+    output logic          [       NumPorts-1:0] tag_mshr_credit_ok,
+    input  logic          [       NumPorts-1:0] mshr_tag_credit_wait,
     output line_addr_t                          tag_mshr_lookup_addr_s1,
     input  mshr_match_t                         mshr_tag_match_s1,
     input  logic          [       NumMshrs-1:0] mshr_tag_open,
@@ -100,6 +125,14 @@ module lnd_tag_pipe
     return line_addr;
   endfunction
 
+  // Place a walked set where a slot keeps its line address
+  function automatic line_addr_t set_line(set_idx_t set);
+    line_addr_t line_addr;
+    line_addr = '0;
+    line_addr[2+:SetIdxWidth] = set;
+    return line_addr;
+  endfunction
+
   // State clear after reset
   logic                          clear_busy_q;
   logic                          clear_done_q;
@@ -118,11 +151,13 @@ module lnd_tag_pipe
   slot_data_t                    slot_data_s0;
   ram_addr_t                     set_s0;
   logic         [  NumPorts-1:0] blocked_q;
-  logic         [  NumPorts-1:0] wait_mshr_q;
-  logic         [  NumPorts-1:0] wait_evict_q;
   logic         [  NumPorts-1:0] pool_ready;
-  logic                          wake_q;
   logic                          wake_s2;
+
+  // Prefill slot in flight, and its hold after a reject
+  logic                          pf_busy_q;
+  logic                          pf_blocked_q;
+  logic                          pf_pool_ready;
 
   // RAMs
   logic         [   NumWays-1:0] tag_ram_en;
@@ -146,14 +181,33 @@ module lnd_tag_pipe
   evict_match_t                  evict_match_s1;
   mshr_match_t                   mshr_match_s1;
   logic                          victim_found_s1;
+  way_mask_t                     victim_pick_s1;
   way_idx_t                      victim_way_s1;
   logic                          victim_dirty_s1;
   rrpv_vec_t                     victim_rrpv_s1;
+  logic                          victim_ram_found_s1;
+  way_mask_t                     victim_ram_pick_s1;
+  way_idx_t                      victim_ram_way_s1;
+  logic                          victim_ram_dirty_s1;
+  rrpv_vec_t                     victim_ram_rrpv_s1;
+  logic                          victim_fwd_found_s1;
+  way_mask_t                     victim_fwd_pick_s1;
+  way_idx_t                      victim_fwd_way_s1;
+  logic                          victim_fwd_dirty_s1;
+  rrpv_vec_t                     victim_fwd_rrpv_s1;
+  logic                          fwd_use_s1;
   logic                          rsp_s1;
+  way_mask_t                     walk_match_s1;
+  way_mask_t                     walk_dirty_s1;
+  way_mask_t                     walk_pick_s1;
+  way_idx_t                      walk_way_s1;
+  way_mask_t                     evict_sel_s1;
 
-  // State forward from the previous S2 write
+  // State forward from the previous S2 write, and whether the slot now in S1
+  // took its set
   logic                          fwd_valid_q;
-  set_idx_t                      fwd_set_q;
+  logic                          fwd_hit_q;
+  logic                          fwd_hit_s0;
   set_state_t                    fwd_state_q;
 
   // S2
@@ -170,11 +224,21 @@ module lnd_tag_pipe
   way_idx_t                      victim_way_s2_q;
   logic                          victim_dirty_s2_q;
   rrpv_vec_t                     victim_rrpv_s2_q;
-  tag_t                          victim_tag_s2_q;
+  tag_t         [   NumWays-1:0] tags_s2_q;
+  part_id_t     [   NumWays-1:0] owners_s2_q;
+  way_mask_t                     walk_match_s2_q;
+  way_mask_t                     walk_dirty_s2_q;
+  way_mask_t                     walk_pick_s2_q;
+  way_idx_t                      walk_way_s2_q;
+  way_mask_t                     evict_sel_s2_q;
+  tag_t                          evict_tag_s2;
+  line_addr_t                    evict_line_s2;
   set_idx_t                      set_s2;
   logic                          is_port_s2;
   logic                          is_replay_s2;
   logic                          is_install_s2;
+  logic                          is_walk_s2;
+  logic                          is_prefill_s2;
   logic                          read_s2;
   logic                          write_s2;
   logic                          rsp_s2;
@@ -190,6 +254,27 @@ module lnd_tag_pipe
   slot_data_t                    data_s3_d;
   logic                          pop_s2;
   logic                          installed_s2;
+  way_mask_t                     walk_left_s2;
+  logic                          pf_done_s2;
+  logic                          pf_err_s2;
+  logic                          hit_served_s2;
+  logic                          count_inc_s2;
+  way_mask_t                     count_dec_s2;
+
+  // Walk claim on the next free eviction entry
+  logic                          walk_claim_q;
+
+  // Results registered after S2
+  logic                          walk_rsp_valid_q;
+  walk_rsp_t                     walk_rsp_q;
+  logic                          pf_done_valid_q;
+  logic                          pf_done_err_q;
+  logic                          hit_valid_q;
+  part_id_t                      hit_part_q;
+  logic                          inc_valid_q;
+  part_id_t                      inc_part_q;
+  way_mask_t                     dec_ways_q;
+  part_id_t     [   NumWays-1:0] dec_owner_q;
 
   // Reservation of the next free MSHR and eviction entry for the oldest reject
   logic                          holder_valid_q;
@@ -197,6 +282,7 @@ module lnd_tag_pipe
 
   // Credits
   credit_t      [  NumPorts-1:0] credit_q;
+  logic         [  NumPorts-1:0] credit_ok_q;
 
   // S3 to S6 hazards
   logic         [           4:0] rmw_valid;
@@ -221,7 +307,7 @@ module lnd_tag_pipe
 
   assign tag_ctrl_clear_done = clear_done_q;
 
-  // Gather the candidates: install, replay, then the port queues
+  // Gather the candidates: install, replay, walk, prefill, then the port queues
   always_comb begin
     src_valid_s0[SrcInstall] = mshr_tag_install_valid;
     src_set_s0[SrcInstall] = set_idx(mshr_tag_install.line_addr);
@@ -231,13 +317,26 @@ module lnd_tag_pipe
 
     src_valid_s0[SrcReplay] = mshr_tag_replay_valid;
     src_set_s0[SrcReplay] = set_idx(mshr_tag_replay.line_addr);
-    src_rsp_s0[SrcReplay] = !mshr_tag_replay.target.write;
+    src_rsp_s0[SrcReplay] = !mshr_tag_replay.target.write && !mshr_tag_replay.target.prefill;
     src_port_s0[SrcReplay] = mshr_tag_replay.target.port;
     src_halves_s0[SrcReplay] = mshr_tag_replay.target.halves;
 
+    src_valid_s0[SrcWalk] = walk_tag_valid;
+    src_set_s0[SrcWalk] = set_idx(set_line(walk_tag_slot.set));
+    src_rsp_s0[SrcWalk] = 1'b0;
+    src_port_s0[SrcWalk] = '0;
+    src_halves_s0[SrcWalk] = '0;
+
+    src_valid_s0[SrcPrefill] = pf_tag_valid && !pf_busy_q && !pf_blocked_q && pf_pool_ready;
+    src_set_s0[SrcPrefill] = set_idx(pf_tag_req.line_addr);
+    src_rsp_s0[SrcPrefill] = 1'b0;
+    src_port_s0[SrcPrefill] = '0;
+    src_halves_s0[SrcPrefill] = '0;
+
     for (int port = 0; port < NumPorts; port++) begin
+      // A read waits while a replay of its port waits for the credit
       src_valid_s0[SrcPort+port] = xbar_slice_req_valid[port] && !blocked_q[port] &&
-          pool_ready[port];
+          pool_ready[port] && !(mshr_tag_credit_wait[port] && !xbar_slice_req[port].hdr.write);
       src_set_s0[SrcPort+port] = set_idx(xbar_slice_req[port].hdr.line_addr);
       src_rsp_s0[SrcPort+port] = !xbar_slice_req[port].hdr.write;
       src_port_s0[SrcPort+port] = port_idx_t'(port);
@@ -290,9 +389,20 @@ module lnd_tag_pipe
       slot_s0.mshr = mshr_tag_replay.idx;
       slot_s0.way = mshr_tag_replay.way;
       slot_s0.ack = mshr_tag_replay.target.write;
+      slot_s0.prefill = mshr_tag_replay.target.prefill;
       slot_s0.last = mshr_tag_replay.last;
       slot_s0.fill_err = mshr_tag_replay.fill_err;
       slot_s0.buffered = !mshr_tag_replay.allocating;
+    end else if (gnt_s0[SrcWalk]) begin
+      slot_s0.kind = SlotWalk;
+      slot_s0.hdr.line_addr = set_line(walk_tag_slot.set);
+      slot_s0.hdr.mask = walk_tag_slot.ways;
+      slot_s0.again = walk_tag_slot.again;
+    end else if (gnt_s0[SrcPrefill]) begin
+      slot_s0.kind = SlotPrefill;
+      slot_s0.hdr.line_addr = pf_tag_req.line_addr;
+      slot_s0.hdr.part = pf_tag_req.part;
+      slot_s0.hdr.mask = pf_tag_req.mask;
     end else begin
       for (int port = 0; port < NumPorts; port++) begin
         if (gnt_s0[SrcPort+port]) begin
@@ -306,18 +416,34 @@ module lnd_tag_pipe
     end
   end
 
-  assign set_s0 = ram_addr_t'(set_idx(slot_s0.hdr.line_addr));
+  // Select the RAM address straight from the one-hot grant
+  always_comb begin
+    set_s0 = '0;
+    for (int src = 0; src < NumSources; src++) begin
+      set_s0 = set_s0 | (gnt_s0[src] ? ram_addr_t'(src_set_s0[src]) : '0);
+    end
+  end
+
   assign tag_mshr_install_take_s0 = gnt_s0[SrcInstall];
   assign tag_mshr_replay_take_s0 = gnt_s0[SrcReplay];
+  assign tag_walk_take_s0 = gnt_s0[SrcWalk];
   assign slice_xbar_req_issue = gnt_s0[SrcPort+:NumPorts];
 
   // A reject at S2 squashes the younger slots of its queue in S1 and S0
-  assign squash_s0 = reject_s2 && is_port_s2 && (slot_s0.kind == SlotPort) &&
-      (slot_s0.port == slot_s2_q.port);
+  always_comb begin
+    squash_s0 = 1'b0;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (gnt_s0[SrcPort+port] && (slot_s2_q.port == port_idx_t'(port))) begin
+        squash_s0 = reject_s2 && is_port_s2;
+      end
+    end
+  end
+
   assign squash_s1 = reject_s2 && is_port_s2 && (slot_s1_q.kind == SlotPort) &&
       (slot_s1_q.port == slot_s2_q.port);
 
-  // Write the tag of an install, read every way for other slots
+  // Write the tag of an install, read every way for other slots. Each way keeps
+  // an enable of its own, so that no one net drives the macros of every way.
   always_comb begin
     for (int way = 0; way < NumWays; way++) begin
       tag_ram_we[way] = gnt_s0[SrcInstall] && (mshr_tag_install.way == way_idx_t'(way));
@@ -378,10 +504,11 @@ module lnd_tag_pipe
 
   assign set_s1 = set_idx(slot_s1_q.hdr.line_addr);
   assign rsp_s1 = valid_s1_q && ((slot_s1_q.kind == SlotPort) ? !slot_s1_q.hdr.write :
-      ((slot_s1_q.kind == SlotReplay) && !slot_s1_q.ack));
+      ((slot_s1_q.kind == SlotReplay) && !slot_s1_q.ack && !slot_s1_q.prefill));
 
   // Forward the state written at S2 one cycle ago
-  assign state_s1 = (fwd_valid_q && (fwd_set_q == set_s1)) ? fwd_state_q : state_ram_rdata_s1;
+  assign fwd_use_s1 = fwd_valid_q && fwd_hit_q;
+  assign state_s1 = fwd_use_s1 ? fwd_state_q : state_ram_rdata_s1;
 
   // Compare tags
   always_comb begin
@@ -391,6 +518,32 @@ module lnd_tag_pipe
           (tag_ram_rdata_s1[way].tag == tag_of(slot_s1_q.hdr.line_addr));
       if (hit_s1[way]) begin
         hit_way_s1 = way_idx_t'(way);
+      end
+    end
+  end
+
+  // Find the lines a walk slot covers, and the lowest dirty one among them
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      logic in_scope;
+      line_addr_t line_addr;
+      part_id_t owner;
+      owner = tag_ram_rdata_s1[way].part;
+      line_addr = line_of(tag_ram_rdata_s1[way].tag, ram_addr_t'(set_s1));
+      case (walk_tag_cmd.match)
+        MatchPart: in_scope = owner == walk_tag_cmd.part;
+        MatchRange: in_scope = (line_addr >= walk_tag_cmd.lo) && (line_addr <= walk_tag_cmd.hi);
+        MatchReclaim: in_scope = walk_tag_cmd.reclaim_ways[owner][way];
+        default: in_scope = 1'b0;
+      endcase
+      walk_match_s1[way] = state_s1.valid[way] && slot_s1_q.hdr.mask[way] && in_scope;
+    end
+    walk_dirty_s1 = walk_match_s1 & state_s1.dirty;
+    walk_pick_s1  = walk_dirty_s1 & ~(walk_dirty_s1 - 1'b1);
+    walk_way_s1   = '0;
+    for (int way = 0; way < NumWays; way++) begin
+      if (walk_pick_s1[way]) begin
+        walk_way_s1 = way_idx_t'(way);
       end
     end
   end
@@ -416,17 +569,38 @@ module lnd_tag_pipe
     end
   end
 
-  // Choose the victim
-  lnd_tag_pipe_victim u_victim (
-      .state_victim_state_s1(state_s1),
+  // Choose the victim from both the RAM state and the forwarded state, so that
+  // the forward select comes last
+  lnd_tag_pipe_victim u_victim_ram (
+      .state_victim_state_s1(state_ram_rdata_s1),
       .req_victim_mask_s1   (slot_s1_q.hdr.mask),
-      .victim_tag_found_s1  (victim_found_s1),
-      .victim_tag_way_s1    (victim_way_s1),
-      .victim_tag_dirty_s1  (victim_dirty_s1),
-      .victim_tag_rrpv_s1   (victim_rrpv_s1)
+      .victim_tag_found_s1  (victim_ram_found_s1),
+      .victim_tag_pick_s1   (victim_ram_pick_s1),
+      .victim_tag_way_s1    (victim_ram_way_s1),
+      .victim_tag_dirty_s1  (victim_ram_dirty_s1),
+      .victim_tag_rrpv_s1   (victim_ram_rrpv_s1)
   );
 
-  // Register the lookup into S2
+  lnd_tag_pipe_victim u_victim_fwd (
+      .state_victim_state_s1(fwd_state_q),
+      .req_victim_mask_s1   (slot_s1_q.hdr.mask),
+      .victim_tag_found_s1  (victim_fwd_found_s1),
+      .victim_tag_pick_s1   (victim_fwd_pick_s1),
+      .victim_tag_way_s1    (victim_fwd_way_s1),
+      .victim_tag_dirty_s1  (victim_fwd_dirty_s1),
+      .victim_tag_rrpv_s1   (victim_fwd_rrpv_s1)
+  );
+
+  assign victim_found_s1 = fwd_use_s1 ? victim_fwd_found_s1 : victim_ram_found_s1;
+  assign victim_pick_s1 = fwd_use_s1 ? victim_fwd_pick_s1 : victim_ram_pick_s1;
+  assign victim_way_s1 = fwd_use_s1 ? victim_fwd_way_s1 : victim_ram_way_s1;
+  assign victim_dirty_s1 = fwd_use_s1 ? victim_fwd_dirty_s1 : victim_ram_dirty_s1;
+  assign victim_rrpv_s1 = fwd_use_s1 ? victim_fwd_rrpv_s1 : victim_ram_rrpv_s1;
+
+  // Pick the way whose line may go to the eviction buffer
+  assign evict_sel_s1 = (slot_s1_q.kind == SlotWalk) ? walk_pick_s1 : victim_pick_s1;
+
+  // Register the lookup into S2, with every way's tag and owner
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2_q <= 1'b0;
@@ -448,7 +622,15 @@ module lnd_tag_pipe
       victim_way_s2_q   <= victim_way_s1;
       victim_dirty_s2_q <= victim_dirty_s1;
       victim_rrpv_s2_q  <= victim_rrpv_s1;
-      victim_tag_s2_q   <= tag_ram_rdata_s1[victim_way_s1].tag;
+      walk_match_s2_q   <= walk_match_s1;
+      walk_dirty_s2_q   <= walk_dirty_s1;
+      walk_pick_s2_q    <= walk_pick_s1;
+      walk_way_s2_q     <= walk_way_s1;
+      evict_sel_s2_q    <= evict_sel_s1;
+      for (int way = 0; way < NumWays; way++) begin
+        tags_s2_q[way]   <= tag_ram_rdata_s1[way].tag;
+        owners_s2_q[way] <= tag_ram_rdata_s1[way].part;
+      end
     end
   end
 
@@ -459,19 +641,33 @@ module lnd_tag_pipe
     mshr_match_s2.open = mshr_match_s2_q.open && mshr_tag_open[mshr_match_s2_q.idx];
   end
 
+  // Select the line of the victim or walked way
+  always_comb begin
+    evict_tag_s2 = '0;
+    for (int way = 0; way < NumWays; way++) begin
+      evict_tag_s2 = evict_tag_s2 | (evict_sel_s2_q[way] ? tags_s2_q[way] : '0);
+    end
+  end
+
   // Classify the S2 slot
   assign set_s2 = set_idx(slot_s2_q.hdr.line_addr);
+  assign evict_line_s2 = line_of(evict_tag_s2, ram_addr_t'(set_s2));
   assign is_port_s2 = valid_s2_q && (slot_s2_q.kind == SlotPort);
   assign is_replay_s2 = valid_s2_q && (slot_s2_q.kind == SlotReplay);
   assign is_install_s2 = valid_s2_q && (slot_s2_q.kind == SlotInstall);
+  assign is_walk_s2 = valid_s2_q && (slot_s2_q.kind == SlotWalk);
+  assign is_prefill_s2 = valid_s2_q && (slot_s2_q.kind == SlotPrefill);
   assign write_s2 = is_port_s2 && slot_s2_q.hdr.write;
-  assign read_s2 = (is_port_s2 && !slot_s2_q.hdr.write) || (is_replay_s2 && !slot_s2_q.ack);
+  assign read_s2 = (is_port_s2 && !slot_s2_q.hdr.write) ||
+      (is_replay_s2 && !slot_s2_q.ack && !slot_s2_q.prefill);
 
   // Decide
   lnd_tag_pipe_decide u_decide (
       .is_port_s2(is_port_s2),
       .is_replay_s2(is_replay_s2),
       .is_install_s2(is_install_s2),
+      .is_walk_s2(is_walk_s2),
+      .is_prefill_s2(is_prefill_s2),
       .read_s2(read_s2),
       .write_s2(write_s2),
       .slot_s2(slot_s2_q),
@@ -486,9 +682,16 @@ module lnd_tag_pipe
       .victim_way_s2(victim_way_s2_q),
       .victim_dirty_s2(victim_dirty_s2_q),
       .victim_rrpv_s2(victim_rrpv_s2_q),
-      .victim_line_s2(line_of(victim_tag_s2_q, ram_addr_t'(set_s2))),
+      .evict_line_s2(evict_line_s2),
+      .walk_clean(walk_tag_cmd.clean),
+      .walk_invalidate(walk_tag_cmd.invalidate),
+      .walk_match_s2(walk_match_s2_q),
+      .walk_dirty_s2(walk_dirty_s2_q),
+      .walk_pick_s2(walk_pick_s2_q),
+      .walk_way_s2(walk_way_s2_q),
       .holder_valid(holder_valid_q),
       .holder_port(holder_port_q),
+      .walk_claim(walk_claim_q),
       .mshr_tag_free_count(mshr_tag_free_count),
       .mshr_tag_free_idx(mshr_tag_free_idx),
       .mshr_tag_read_dirty_s2(mshr_tag_read_dirty_s2),
@@ -513,7 +716,13 @@ module lnd_tag_pipe
       .tag_mshr_op_valid_s2(tag_mshr_op_valid_s2),
       .tag_mshr_op_s2(tag_mshr_op_s2),
       .tag_evict_alloc_valid_s2(tag_evict_alloc_valid_s2),
-      .tag_evict_alloc_s2(tag_evict_alloc_s2)
+      .tag_evict_alloc_s2(tag_evict_alloc_s2),
+      .walk_left_s2(walk_left_s2),
+      .pf_done_s2(pf_done_s2),
+      .pf_err_s2(pf_err_s2),
+      .hit_served_s2(hit_served_s2),
+      .count_inc_s2(count_inc_s2),
+      .count_dec_s2(count_dec_s2)
   );
 
   assign reject_s2 = valid_s2_q && !accept_s2;
@@ -539,98 +748,65 @@ module lnd_tag_pipe
     end
   end
 
-  // Wake queues rejected on a line hazard when an MSHR, a target or an eviction
-  // entry frees up
-  assign wake_s2 = (valid_s2_q && (pop_s2 || installed_s2)) || evict_tag_retire_valid;
+  // Hold rejected queues, and count the response credits
+  lnd_tag_pipe_flow #(
+      .RspQueueDepth(RspQueueDepth),
+      .CreditWidth  (CreditWidth)
+  ) u_flow (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pipe_flow_gnt_s0         (gnt_s0),
+      .pipe_flow_src_rsp_s0     (src_rsp_s0),
+      .pipe_flow_src_port_s0    (src_port_s0),
+      .pipe_flow_src_halves_s0  (src_halves_s0),
+      .pipe_flow_squash_s0      (squash_s0),
+      .pipe_flow_issue          (slice_xbar_req_issue),
+      .pipe_flow_valid_s1       (valid_s1_q),
+      .pipe_flow_squash_s1      (squash_s1),
+      .pipe_flow_rsp_s1         (rsp_s1),
+      .pipe_flow_port_s1        (slot_s1_q.port),
+      .pipe_flow_halves_s1      (slot_s1_q.hdr.halves),
+      .pipe_flow_valid_s2       (valid_s2_q),
+      .pipe_flow_port_slot_s2   (is_port_s2),
+      .pipe_flow_prefill_slot_s2(is_prefill_s2),
+      .pipe_flow_port_s2        (slot_s2_q.port),
+      .pipe_flow_halves_s2      (slot_s2_q.hdr.halves),
+      .pipe_flow_rsp_s2         (rsp_s2),
+      .pipe_flow_accept_s2      (accept_s2),
+      .pipe_flow_responds_s2    (responds_s2),
+      .pipe_flow_pool_reject_s2 (pool_reject_s2),
+      .pipe_flow_mshr_short_s2  (mshr_short_s2),
+      .pipe_flow_evict_short_s2 (evict_short_s2),
+      .pipe_flow_pop_s2         (pop_s2),
+      .pipe_flow_installed_s2   (installed_s2),
+      .pipe_flow_walk_claim     (walk_claim_q),
+      .pipe_flow_rewind         (slice_xbar_req_rewind),
+      .mshr_flow_free_count     (mshr_tag_free_count),
+      .evict_flow_free_count    (evict_tag_free_count),
+      .evict_flow_retire_valid  (evict_tag_retire_valid),
+      .xbar_flow_rsp_credit     (xbar_slice_rsp_credit),
+      .wake_s2                  (wake_s2),
+      .blocked_q                (blocked_q),
+      .pool_ready               (pool_ready),
+      .holder_valid_q           (holder_valid_q),
+      .holder_port_q            (holder_port_q),
+      .pf_busy_q                (pf_busy_q),
+      .pf_blocked_q             (pf_blocked_q),
+      .pf_pool_ready            (pf_pool_ready),
+      .credit_q                 (credit_q),
+      .credit_ok_q              (credit_ok_q)
+  );
+
   assign tag_mshr_wake = wake_s2;
+  assign tag_pf_pop = is_prefill_s2 && accept_s2;
+  assign tag_mshr_credit_ok = credit_ok_q;
 
+  // A walk slot refused an eviction entry for a dirty line claims the next one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wake_q <= 1'b0;
-      blocked_q <= '0;
-    end else begin
-      wake_q <= wake_s2;
-      for (int port = 0; port < NumPorts; port++) begin
-        if (slice_xbar_req_rewind[port]) begin
-          blocked_q[port] <= !pool_reject_s2 && !(wake_s2 || wake_q);
-        end else if (wake_s2) begin
-          blocked_q[port] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Hold a queue rejected for want of an MSHR or an eviction entry until the
-  // pool has one it may take, so its retries do not spend the slots of others
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_mshr_q  <= '0;
-      wait_evict_q <= '0;
-    end else begin
-      for (int port = 0; port < NumPorts; port++) begin
-        if (slice_xbar_req_rewind[port]) begin
-          wait_mshr_q[port]  <= mshr_short_s2;
-          wait_evict_q[port] <= evict_short_s2;
-        end else if (slice_xbar_req_issue[port]) begin
-          wait_mshr_q[port]  <= 1'b0;
-          wait_evict_q[port] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int port = 0; port < NumPorts; port++) begin
-      logic held_back;
-      held_back = holder_valid_q && (holder_port_q != port_idx_t'(port));
-      pool_ready[port] =
-          (!wait_mshr_q[port] || (mshr_tag_free_count > MshrCountWidth'(held_back))) &&
-          (!wait_evict_q[port] || (evict_tag_free_count > EvictCountWidth'(held_back)));
-    end
-  end
-
-  // The oldest request rejected for want of an MSHR or eviction entry holds the
-  // next one freed until it passes S2
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      holder_valid_q <= 1'b0;
-      holder_port_q  <= '0;
-    end else begin
-      if (is_port_s2 && accept_s2 && holder_valid_q && (holder_port_q == slot_s2_q.port)) begin
-        holder_valid_q <= 1'b0;
-      end else if (is_port_s2 && pool_reject_s2 && !holder_valid_q) begin
-        holder_valid_q <= 1'b1;
-        holder_port_q  <= slot_s2_q.port;
-      end
-    end
-  end
-
-  // Response credits: taken at issue, returned by a slot that ends without a
-  // response and by the response queue as it drains
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int port = 0; port < NumPorts; port++) begin
-        credit_q[port] <= credit_t'(RspQueueDepth);
-      end
-    end else begin
-      for (int port = 0; port < NumPorts; port++) begin
-        credit_t take;
-        credit_t give;
-        take = '0;
-        give = credit_t'(xbar_slice_rsp_credit[port]);
-        if (issue_s0 && !squash_s0 && (slot_s0.kind != SlotInstall) && !slot_s0.ack &&
-            !((slot_s0.kind == SlotPort) && slot_s0.hdr.write) &&
-            (slot_s0.port == port_idx_t'(port))) begin
-          take = credit_t'(beats_of(slot_s0.hdr.halves));
-        end
-        if (valid_s1_q && squash_s1 && rsp_s1 && (slot_s1_q.port == port_idx_t'(port))) begin
-          give = give + credit_t'(beats_of(slot_s1_q.hdr.halves));
-        end
-        if (rsp_s2 && !responds_s2 && (slot_s2_q.port == port_idx_t'(port))) begin
-          give = give + credit_t'(beats_of(slot_s2_q.hdr.halves));
-        end
-        credit_q[port] <= credit_q[port] + give - take;
-      end
+      walk_claim_q <= 1'b0;
+    end else if (is_walk_s2) begin
+      walk_claim_q <= (walk_left_s2 != '0) && !tag_evict_alloc_valid_s2;
     end
   end
 
@@ -645,10 +821,72 @@ module lnd_tag_pipe
 
   always_ff @(posedge clk) begin
     if (valid_s2_q && state_we_s2) begin
-      fwd_set_q   <= set_s2;
       fwd_state_q <= state_new_s2;
     end
   end
+
+  // Compare every candidate's set with the S2 set, then take the winner's
+  always_comb begin
+    fwd_hit_s0 = 1'b0;
+    for (int src = 0; src < NumSources; src++) begin
+      fwd_hit_s0 = fwd_hit_s0 || (gnt_s0[src] && (src_set_s0[src] == set_s2));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_hit_q <= 1'b0;
+    end else begin
+      fwd_hit_q <= fwd_hit_s0;
+    end
+  end
+
+  // Register the walk result, the prefill outcome and the counter events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_rsp_valid_q <= 1'b0;
+      pf_done_valid_q  <= 1'b0;
+      hit_valid_q      <= 1'b0;
+      inc_valid_q      <= 1'b0;
+      dec_ways_q       <= '0;
+    end else begin
+      walk_rsp_valid_q <= is_walk_s2;
+      pf_done_valid_q  <= pf_done_s2;
+      hit_valid_q      <= hit_served_s2;
+      inc_valid_q      <= count_inc_s2;
+      dec_ways_q       <= count_dec_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (is_walk_s2) begin
+      walk_rsp_q.set        <= set_s2;
+      walk_rsp_q.dirty_left <= walk_left_s2;
+    end
+    if (pf_done_s2) begin
+      pf_done_err_q <= pf_err_s2;
+    end
+    if (hit_served_s2) begin
+      hit_part_q <= slot_s2_q.hdr.part;
+    end
+    if (count_inc_s2) begin
+      inc_part_q <= slot_s2_q.hdr.part;
+    end
+    if (count_dec_s2 != '0) begin
+      dec_owner_q <= owners_s2_q;
+    end
+  end
+
+  assign tag_walk_rsp_valid = walk_rsp_valid_q;
+  assign tag_walk_rsp = walk_rsp_q;
+  assign tag_pf_done_valid = pf_done_valid_q;
+  assign tag_pf_done_err = pf_done_err_q;
+  assign tag_count_hit_valid = hit_valid_q;
+  assign tag_count_hit_part = hit_part_q;
+  assign tag_count_inc_valid = inc_valid_q;
+  assign tag_count_inc_part = inc_part_q;
+  assign tag_count_dec_ways = dec_ways_q;
+  assign tag_count_dec_owner = dec_owner_q;
 
   // Track partial writes on their way to the S6 write
   assign rmw_valid[0] = valid_s1_q && (slot_s1_q.kind == SlotPort) && slot_s1_q.hdr.write &&
@@ -680,6 +918,9 @@ module lnd_tag_pipe
       .tag_evict_data_idx_s6  (tag_evict_data_idx_s6),
       .tag_evict_data_s6      (tag_evict_data_s6),
       .tag_evict_strb_s6      (tag_evict_strb_s6),
+      .tag_ctrl_ecc_err_valid (tag_ctrl_ecc_err_valid),
+      .tag_ctrl_ecc_err       (tag_ctrl_ecc_err),
+      .tag_ctrl_ecc_corr_valid(tag_ctrl_ecc_corr_valid),
       .data_pipe_rmw_valid    (rmw_late_valid),
       .data_pipe_rmw_set      (rmw_late_set)
   );

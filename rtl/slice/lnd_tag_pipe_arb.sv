@@ -32,10 +32,17 @@ module lnd_tag_pipe_arb
     output logic                                        arb_pipe_valid_s0
 );
 
-  logic [NumSources-1:0] eligible;
-  logic [  NumPorts-1:0] port_req;
-  logic [  NumPorts-1:0] port_gnt;
-  logic                  fixed_taken;
+  localparam int WalkWaitWidth = 2;
+  localparam logic [WalkWaitWidth-1:0] WalkWaitMax = '1;
+
+  logic [   NumSources-1:0] eligible;
+  logic [     NumPorts-1:0] port_req;
+  logic [     NumPorts-1:0] port_gnt;
+  logic                     port_any;
+  logic                     walk_urgent;
+  logic                     walk_first;
+  logic                     fixed_taken;
+  logic [WalkWaitWidth-1:0] walk_wait_q;
 
   // Hold a candidate off a set or bank in use, short of credits, or whose first
   // response beat would meet the second beat of the slot ahead
@@ -62,10 +69,30 @@ module lnd_tag_pipe_arb
     end
   end
 
-  // Installs, then replays, then the port queues in turn
+  // A walker kept waiting for three cycles goes ahead of everything, so it has
+  // one slot in four; otherwise it takes only slots that no port queue wants.
+  // The port grant is gated only by the early candidates, because a walker
+  // that is not urgent never competes with an eligible port.
   assign port_req = eligible[SrcPort+:NumPorts];
-  assign fixed_taken = eligible[SrcInstall] || eligible[SrcReplay];
+  assign port_any = |port_req;
+  assign walk_urgent = eligible[SrcWalk] && (walk_wait_q == WalkWaitMax);
+  assign fixed_taken = walk_urgent || eligible[SrcInstall] || eligible[SrcReplay] ||
+      eligible[SrcPrefill];
+  assign walk_first = walk_urgent ||
+      (eligible[SrcWalk] && !port_any && !eligible[SrcInstall] && !eligible[SrcReplay]);
 
+  // Count the cycles the walker has offered a slot without a grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_wait_q <= '0;
+    end else if (arb_pipe_gnt_s0[SrcWalk]) begin
+      walk_wait_q <= '0;
+    end else if (src_arb_valid_s0[SrcWalk] && clear_arb_done && (walk_wait_q != WalkWaitMax)) begin
+      walk_wait_q <= walk_wait_q + 1'b1;
+    end
+  end
+
+  // Port queues in turn
   lnd_arb_rr #(
       .NumReq(NumPorts)
   ) u_port_arb (
@@ -76,15 +103,15 @@ module lnd_tag_pipe_arb
       .gnt    (port_gnt)
   );
 
+  // Walker when urgent, installs, replays, walker when idle, prefill, ports
   always_comb begin
     arb_pipe_gnt_s0 = '0;
-    if (eligible[SrcInstall]) begin
-      arb_pipe_gnt_s0[SrcInstall] = 1'b1;
-    end else if (eligible[SrcReplay]) begin
-      arb_pipe_gnt_s0[SrcReplay] = 1'b1;
-    end else begin
-      arb_pipe_gnt_s0[SrcPort+:NumPorts] = port_gnt;
-    end
+    arb_pipe_gnt_s0[SrcWalk] = walk_first;
+    arb_pipe_gnt_s0[SrcInstall] = !walk_urgent && eligible[SrcInstall];
+    arb_pipe_gnt_s0[SrcReplay] = !walk_urgent && !eligible[SrcInstall] && eligible[SrcReplay];
+    arb_pipe_gnt_s0[SrcPrefill] = !walk_first && !eligible[SrcInstall] && !eligible[SrcReplay] &&
+        eligible[SrcPrefill];
+    arb_pipe_gnt_s0[SrcPort+:NumPorts] = fixed_taken ? '0 : port_gnt;
   end
 
   assign arb_pipe_valid_s0 = |eligible;

@@ -16,10 +16,7 @@ module lnd_tag_pipe_data
     output logic                      tag_data_wr_valid_s6,
     output da_req_t                   tag_data_wr_s6,
     input  logic                      data_tag_rsp_valid_s5,
-    // Corrected single-bit errors need no action here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  da_rsp_t                   data_tag_rsp_s5,
-    /* verilator lint_on UNUSEDSIGNAL */
     // responses and write acks
     output logic       [NumPorts-1:0] slice_xbar_rsp_valid,
     output rsp_beat_t  [NumPorts-1:0] slice_xbar_rsp_beat,
@@ -30,6 +27,10 @@ module lnd_tag_pipe_data
     output evict_idx_t                tag_evict_data_idx_s6,
     output line_data_t                tag_evict_data_s6,
     output line_strb_t                tag_evict_strb_s6,
+    // data error reports
+    output logic                      tag_ctrl_ecc_err_valid,
+    output ecc_err_t                  tag_ctrl_ecc_err,
+    output logic                      tag_ctrl_ecc_corr_valid,
     // partial writes in S3, S4 and S5
     output logic       [         2:0] data_pipe_rmw_valid,
     output set_idx_t   [         2:0] data_pipe_rmw_set
@@ -72,6 +73,11 @@ module lnd_tag_pipe_data
   evict_idx_t evict_idx_s6_q;
   line_data_t evict_data_s6_q;
   line_strb_t evict_strb_s6_q;
+
+  logic       ecc_err_s5;
+  logic       ecc_err_valid_s6_q;
+  ecc_err_t   ecc_err_s6_q;
+  logic       ecc_corr_valid_s6_q;
 
   logic       second_valid_q;
   port_idx_t  second_port_q;
@@ -143,6 +149,18 @@ module lnd_tag_pipe_data
     end
   end
 
+  // Find an uncorrectable granule that the access could not hide
+  always_comb begin
+    ecc_err_s5 = 1'b0;
+    if (valid_s5_q && data_tag_rsp_valid_s5) begin
+      if (op_s5_q.rmw) begin
+        ecc_err_s5 = |poison_s5;
+      end else if ((op_s5_q.rsp && !op_s5_q.rsp_buffered) || op_s5_q.evict_victim) begin
+        ecc_err_s5 = |array_bad_s5;
+      end
+    end
+  end
+
   // Register the S6 outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,7 +168,11 @@ module lnd_tag_pipe_data
       wr_valid_s6_q    <= 1'b0;
       wack_valid_s6_q  <= 1'b0;
       evict_valid_s6_q <= 1'b0;
+      ecc_err_valid_s6_q <= 1'b0;
+      ecc_corr_valid_s6_q <= 1'b0;
     end else begin
+      ecc_err_valid_s6_q <= ecc_err_s5;
+      ecc_corr_valid_s6_q <= valid_s5_q && data_tag_rsp_valid_s5 && |data_tag_rsp_s5.corrected;
       rsp_valid_s6_q   <= valid_s5_q && op_s5_q.rsp;
       wr_valid_s6_q    <= valid_s5_q && op_s5_q.rmw;
       wack_valid_s6_q  <= valid_s5_q && op_s5_q.wack;
@@ -178,6 +200,10 @@ module lnd_tag_pipe_data
       wack_port_s6_q   <= op_s5_q.port;
       wack_s6_q.tag    <= op_s5_q.tag;
       wack_s6_q.slverr <= op_s5_q.wack_err || (op_s5_q.rmw && |poison_s5);
+    end
+    if (ecc_err_s5) begin
+      ecc_err_s6_q.line_addr <= op_s5_q.line_addr;
+      ecc_err_s6_q.kind <= op_s5_q.ecc_kind;
     end
     if (valid_s5_q && op_s5_q.evict) begin
       evict_idx_s6_q  <= op_s5_q.evict_idx;
@@ -242,6 +268,11 @@ module lnd_tag_pipe_data
       slice_xbar_wack[port] = wack_s6_q;
     end
   end
+
+  // Report data errors
+  assign tag_ctrl_ecc_err_valid = ecc_err_valid_s6_q;
+  assign tag_ctrl_ecc_err = ecc_err_s6_q;
+  assign tag_ctrl_ecc_corr_valid = ecc_corr_valid_s6_q;
 
   // Pass the line to the eviction buffer
   assign tag_evict_data_valid_s6 = evict_valid_s6_q;

@@ -1,0 +1,787 @@
+// Slice tests of walks, prefill, counters, data error reports and response credits, included in
+// the slice tests
+
+// Contents of the sets a test fills, kept by the test from the one-way masks it allocates with
+typedef struct {
+  bit valid;
+  line_addr_t line;
+  part_id_t owner;
+  bit dirty;
+  line_data_t data;
+} way_entry_t;
+
+way_entry_t contents[int unsigned];
+
+function automatic int unsigned slot_key(int unsigned set, int way);
+  return set * NumWays + way;
+endfunction
+
+// Empty the slice and forget its contents
+task automatic start_empty();
+  bit ok;
+  wait_idle(20000, ok);
+  reset_slice();
+  contents.delete();
+endtask
+
+// Place a line in one way: a clean line by a read, a dirty one by a full stash write
+task automatic place(int port, line_addr_t line, int way, part_id_t part, bit dirty);
+  int unsigned id;
+  way_entry_t  entry;
+  entry.valid = 1'b1;
+  entry.line  = line;
+  entry.owner = part;
+  entry.dirty = dirty;
+  entry.data  = dirty ? rand_line() : '0;
+  if (dirty) id = send_write(port, line, entry.data, '1, one_way(way), part, 1'b1);
+  else id = send_read(port, line, BothHalves, one_way(way), part);
+  run_wait(id, "placing read or write");
+  contents[slot_key(set_index(line), way)] = entry;
+endtask
+
+function automatic int expected_occupancy(part_id_t part);
+  int count;
+  count = 0;
+  foreach (contents[key]) if (contents[key].valid && contents[key].owner == part) count++;
+  return count;
+endfunction
+
+// Compare the slice's counts with the contents kept by the test
+task automatic check_occupancy(string what);
+  tick(4);
+  for (int part = 0; part < NumParts; part++) begin
+    expect_true(int'(slice_ctrl_occ[part]) == expected_occupancy(part_id_t'(part)), $sformatf(
+                "%s: partition %0d owns %0d lines, the test placed %0d",
+                what,
+                part,
+                slice_ctrl_occ[part],
+                expected_occupancy(
+                    part_id_t'(part)
+                )
+                ));
+  end
+endtask
+
+// Whether a walk command covers a line
+function automatic bit in_scope(maint_cmd_t cmd, way_entry_t entry, int way);
+  case (cmd.match)
+    MatchPart: return entry.owner == cmd.part;
+    MatchRange: return entry.line >= cmd.lo && entry.line <= cmd.hi;
+    default: return cmd.reclaim_ways[entry.owner][way];
+  endcase
+endfunction
+
+// Start a walk and wait for its done
+task automatic run_walk(maint_cmd_t cmd, int timeout, output int cycles);
+  int unsigned done_before;
+  int waited;
+  done_before = maint_done_seen;
+  @(negedge clk);
+  maint_slice_cmd   = cmd;
+  maint_slice_start = 1'b1;
+  @(negedge clk);
+  maint_slice_start = 1'b0;
+  waited = 1;
+  while (maint_done_seen == done_before && waited < timeout && !hung) begin
+    tick();
+    waited++;
+  end
+  cycles = waited;
+  expect_true(
+      maint_done_seen == done_before + 1, $sformatf(
+      "walk not done in %0d cycles (%0d done reports)", timeout, maint_done_seen - done_before));
+endtask
+
+function automatic maint_cmd_t walk_cmd(maint_match_e match, bit clean, bit invalidate);
+  maint_cmd_t cmd;
+  cmd = '0;
+  cmd.match = match;
+  cmd.clean = clean;
+  cmd.invalidate = invalidate;
+  return cmd;
+endfunction
+
+// Keep every eviction entry busy with empty-mask writes whose B is held
+task automatic fill_eviction_buffer();
+  int unsigned ids[$];
+  hold_b = 1'b1;
+  for (int index = 0; index < NumEvict; index++) begin
+    ids.push_back(send_write(index % NumPorts, fresh_line(rand_set()), rand_line(), '1, NoWays, 3'd4
+                  ));
+  end
+  foreach (ids[index]) run_wait(ids[index], "empty-mask write filling the eviction buffer");
+endtask
+
+// Walk one set with several dirty lines of two partitions while the eviction buffer is full
+task automatic test_walk_scope();
+  int cases;
+  test_begin("walk_scope");
+  cases = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int invalidate = 0; invalidate < 2; invalidate++) begin
+      int unsigned set;
+      int unsigned other;
+      line_addr_t lines[NumWays];
+      maint_cmd_t cmd;
+      bit scope[int unsigned];
+      longint unsigned since;
+      int cycles;
+      bit ok;
+      start_empty();
+      memory_fixed(40);
+      set   = rand_set();
+      other = (set + 1) % SetsPerSlice;
+
+      // Ways 0 to 7 of partition 1, 8 to 15 of partition 2; a third of them clean
+      for (int way = 0; way < NumWays; way++) begin
+        lines[way] = fresh_line(set);
+        place(way % NumPorts, lines[way], way, way < 8 ? 3'd1 : 3'd2, way % 3 != 2);
+      end
+      for (int way = 0; way < 4; way++) begin
+        place(way, fresh_line(other), way, way < 2 ? 3'd1 : 3'd2, 1'b1);
+      end
+      check_occupancy("after the placements");
+
+      case (kind)
+        0: begin
+          cmd = walk_cmd(MatchPart, 1'b1, invalidate != 0);
+          cmd.part = 3'd1;
+        end
+        1: begin
+          cmd = walk_cmd(MatchRange, 1'b1, invalidate != 0);
+          cmd.lo = lines[2];
+          cmd.hi = lines[11];
+        end
+        default: begin
+          cmd = walk_cmd(MatchReclaim, invalidate == 0, 1'b1);
+          cmd.reclaim_ways[1] = 16'h003C;
+          cmd.reclaim_ways[2] = 16'h0F00;
+        end
+      endcase
+
+      // Start with every eviction entry held, release the B responses later
+      fill_eviction_buffer();
+      since = cycle;
+      fork
+        run_walk(cmd, 40000, cycles);
+        begin
+          tick(400);
+          hold_b = 1'b0;
+        end
+      join
+      wait_idle(20000, ok);
+
+      // Dirty lines of the scope reached DRAM once, no other line was written back
+      foreach (contents[key]) begin
+        way_entry_t entry;
+        int way;
+        entry = contents[key];
+        way = int'(key % NumWays);
+        scope[key] = in_scope(cmd, entry, way);
+        if (entry.valid && entry.dirty) begin
+          expect_true(writebacks_of_line(entry.line, since) == (scope[key] ? 1 : 0), $sformatf(
+                      "kind %0d invalidate %0d: line %h in scope %0d written back %0d times",
+                      kind,
+                      invalidate,
+                      entry.line,
+                      scope[key],
+                      writebacks_of_line(
+                          entry.line, since
+                      )
+                      ));
+          if (scope[key]) begin
+            expect_true(image.read_line(entry.line) == entry.data, $sformatf(
+                        "kind %0d: DRAM lacks the dirty line %h after the walk", kind, entry.line));
+          end
+        end
+        if (scope[key]) begin
+          if (cmd.invalidate) entry.valid = 1'b0;
+          entry.dirty   = 1'b0;
+          contents[key] = entry;
+        end
+      end
+      check_occupancy($sformatf("kind %0d invalidate %0d after the walk", kind, invalidate));
+
+      // Invalidated lines read DRAM again, the others hit
+      since = cycle;
+      foreach (contents[key]) begin
+        int unsigned id;
+        id = send_read(int'(key % NumPorts), contents[key].line, BothHalves, AllWays);
+        run_wait(id, "read after the walk");
+        expect_true(reads_of_line(contents[key].line, since) == (contents[key].valid ? 0 : 1),
+                    $sformatf(
+                    "kind %0d invalidate %0d: read of %h after the walk made %0d DRAM reads",
+                    kind,
+                    invalidate,
+                    contents[key].line,
+                    reads_of_line(
+                        contents[key].line, since
+                    )
+                    ));
+      end
+
+      // A cleaned line leaves without another write-back
+      if (!cmd.invalidate) begin
+        since = cycle;
+        foreach (scope[key]) begin
+          if (scope[key]) begin
+            line_addr_t cleaned;
+            cleaned = contents[key].line;
+            place(0, fresh_line(key / NumWays), int'(key % NumWays), 3'd3, 1'b0);
+            expect_true(
+                writebacks_of_line(cleaned, since) == 0, $sformatf(
+                "kind %0d: cleaned line %h written back again at its eviction", kind, cleaned));
+          end
+        end
+      end
+      $display("%s: walk kind %0d invalidate %0d done in %0d cycles", name, kind, invalidate,
+               cycles);
+      cases++;
+    end
+  end
+  $display("%s: %0d walk cases done", name, cases);
+  test_end();
+endtask
+
+// A walk of an idle slice takes one slot per set and little more
+task automatic test_walk_idle_time();
+  int cycles;
+  maint_cmd_t cmd;
+  test_begin("walk_idle_time");
+  start_empty();
+  memory_fixed(40);
+  for (int index = 0; index < 8; index++)
+    place(index % NumPorts, fresh_line(rand_set()), index, 3'd5, 1'b0);
+  cmd = walk_cmd(MatchPart, 1'b1, 1'b1);
+  cmd.part = 3'd5;
+  run_walk(cmd, 4 * SetsPerSlice + 1000, cycles);
+  foreach (contents[key]) contents[key].valid = 1'b0;
+  check_occupancy("after the flush");
+  $display("%s: flush of one partition in an idle slice of %0d sets took %0d cycles", name,
+           SetsPerSlice, cycles);
+  expect_true(cycles <= SetsPerSlice + SetsPerSlice / 16 + 40, $sformatf(
+              "flush of an idle slice took %0d cycles for %0d sets", cycles, SetsPerSlice));
+  test_end();
+endtask
+
+// A walk invalidates an installed line whose MSHR still has targets to replay; the replay re-arms
+task automatic test_walk_rearm();
+  test_begin("walk_rearm");
+  memory_fixed(100);
+  for (int variant = 0; variant < 4; variant++) begin
+    line_addr_t line, filler;
+    line_data_t written;
+    line_strb_t strb;
+    maint_cmd_t cmd;
+    way_mask_t  mask;
+    int unsigned first_id, second_id, write_id;
+    longint unsigned start, fill_ar, since;
+    int cycles;
+    bit ok;
+    line = fresh_line(rand_set());
+    filler = fresh_line(rand_set());
+    mask = variant % 2 == 0 ? AllWays : one_way(below(NumWays));
+    write_id = 0;
+    prime(0, filler, AllWays);
+
+    // Port 0 and port 2 miss on the line, variants 2 and 3 merge a write from port 1
+    tick();
+    start = cycle;
+    first_id = send_read(0, line, BothHalves, mask, 3'd3);
+    wait_event(ar_log, line, start, 500, fill_ar);
+    second_id = send_read(2, line, BothHalves, mask, 3'd3);
+    if (variant >= 2) begin
+      written = rand_line();
+      strb = rand_partial_strb();
+      write_id = send_write(1, line, written, strb, mask, 3'd3);
+    end
+
+    // Port 0 fills its response queue before the fill lands, so the install goes in and the
+    // read of port 0 at the head of the targets cannot replay
+    fill_response_queue(0, filler, RspQueueDepth);
+    until_cycle(longint'(fill_ar) + 100 + 40);
+    expect_true(!is_done(first_id), "read of port 0 answered with its response queue full");
+    since = cycle;
+    cmd = walk_cmd(MatchRange, 1'b1, 1'b1);
+    cmd.lo = line;
+    cmd.hi = line;
+    run_walk(cmd, 4 * SetsPerSlice + 2000, cycles);
+    hold_drain[0] = 1'b0;
+    run_wait(first_id, "read of port 0 after the walk", 8000);
+    run_wait(second_id, "read of port 2 after the walk", 8000);
+    if (write_id != 0) run_wait(write_id, "merged write", 8000);
+    wait_idle(5000, ok);
+
+    // The replay found the line gone and fetched it again, from DRAM or the eviction buffer
+    if (variant < 2) begin
+      expect_true(reads_of_line(line, since) == 1, $sformatf(
+                  "variant %0d: %0d fills of %h after the walk, 1 expected from the re-armed MSHR",
+                  variant,
+                  reads_of_line(
+                      line, since
+                  ),
+                  line
+                  ));
+    end else begin
+      expect_true(writebacks_of_line(line, since) == 1, $sformatf(
+                  "variant %0d: dirty line %h written back %0d times by the walk",
+                  variant,
+                  line,
+                  writebacks_of_line(
+                      line, since
+                  )
+                  ));
+      expect_true(
+          reads_of_line(line, since) <= 1, $sformatf(
+          "variant %0d: %0d fills of %h after the walk", variant, reads_of_line(line, since), line
+          ));
+    end
+    $display("%s: walk re-arm variant %0d done", name, variant);
+  end
+  test_end();
+endtask
+
+// Prefill: miss, hit, line in an MSHR, merged read, failed fill
+task automatic send_prefill(line_addr_t line, part_id_t part, way_mask_t mask);
+  pf_req_t request;
+  request.line_addr = line;
+  request.part = part;
+  request.mask = mask;
+  pf_pending.push_back(request);
+endtask
+
+task automatic wait_prefills(int unsigned target, int timeout);
+  int waited;
+  waited = 0;
+  while (pf_done_seen < target && waited < timeout && !hung) begin
+    tick();
+    waited++;
+  end
+  expect_true(pf_done_seen >= target, $sformatf(
+              "%0d prefill lines finished, %0d expected", pf_done_seen, target));
+endtask
+
+task automatic test_prefill();
+  int unsigned done_base, err_base, lines_sent, errors_sent;
+  test_begin("prefill");
+  start_empty();
+  memory_fixed(60);
+  done_base = pf_done_seen;
+  err_base = pf_err_seen;
+  lines_sent = 0;
+  errors_sent = 0;
+  for (int round = 0; round < 4; round++) begin
+    line_addr_t x, y, z, bad, other;
+    way_entry_t entry;
+    longint unsigned since;
+    int unsigned id, read_id;
+    int way;
+    bit ok;
+
+    // Miss: the line is fetched into the mask, then hits
+    x = fresh_line(rand_set());
+    way = below(NumWays);
+    since = cycle;
+    send_prefill(x, 3'd2, one_way(way));
+    lines_sent++;
+    wait_prefills(done_base + lines_sent, 2000);
+    expect_true(reads_of_line(x, since) == 1, $sformatf(
+                "prefill miss of %h made %0d DRAM reads", x, reads_of_line(x, since)));
+    entry = '{1'b1, x, 3'd2, 1'b0, '0};
+    contents[slot_key(set_index(x), way)] = entry;
+    check_occupancy($sformatf("round %0d after a prefill miss", round));
+    id = send_read(1, x, BothHalves, NoWays, 3'd4);
+    run_wait(id, "read of a prefilled line");
+    expect_true(reads_of_line(x, since) == 1, "read of a prefilled line went to DRAM");
+
+    // Hit: a dirty line stays dirty
+    id = send_write(2, x, rand_line(), rand_partial_strb(), AllWays);
+    run_wait(id, "write making the prefilled line dirty");
+    since = cycle;
+    send_prefill(x, 3'd2, one_way(way));
+    lines_sent++;
+    wait_prefills(done_base + lines_sent, 500);
+    expect_true(reads_of_line(x, since) == 0, "prefill hit read DRAM");
+    wait_idle(3000, ok);
+    place(3, fresh_line(set_index(x)), way, 3'd1, 1'b0);
+    expect_true(writebacks_of_line(x, since) == 1, $sformatf(
+                "line %h kept dirty through a prefill hit written back %0d times",
+                x,
+                writebacks_of_line(
+                    x, since
+                )
+                ));
+    check_occupancy($sformatf("round %0d after a prefill hit", round));
+
+    // The line is in an MSHR: finished without a second fill
+    memory_fixed(200);
+    y = fresh_line(rand_set());
+    since = cycle;
+    read_id = send_read(0, y, BothHalves, NoWays, 3'd4);
+    tick(20);
+    send_prefill(y, 3'd2, AllWays);
+    lines_sent++;
+    wait_prefills(done_base + lines_sent, 500);
+    expect_true(!is_done(read_id), "prefill of a line in an MSHR waited for the fill");
+    run_wait(read_id, "read whose MSHR met a prefill");
+    expect_true(reads_of_line(y, since) == 1, $sformatf(
+                "prefill of a line in an MSHR made %0d DRAM reads", reads_of_line(y, since)));
+    memory_fixed(60);
+
+    // A read merges into the prefill's MSHR, answered after the install
+    z = fresh_line(rand_set());
+    way = below(NumWays);
+    since = cycle;
+    send_prefill(z, 3'd6, one_way(way));
+    lines_sent++;
+    tick(6);
+    read_id = send_read(2, z, BothHalves, AllWays);
+    run_wait(read_id, "read merged into a prefill");
+    wait_prefills(done_base + lines_sent, 2000);
+    expect_true(reads_of_line(z, since) == 1, $sformatf(
+                "prefill with a merged read made %0d DRAM reads", reads_of_line(z, since)));
+    contents[slot_key(set_index(z), way)] = '{1'b1, z, 3'd6, 1'b0, '0};
+
+    // A failed fill finishes with an error and leaves nothing, with and without a merged read
+    bad = fresh_line(rand_set());
+    image.read_error_lines[bad] = 1;
+    since = cycle;
+    send_prefill(bad, 3'd2, AllWays);
+    lines_sent++;
+    errors_sent++;
+    read_id = 0;
+    if (round % 2 == 1) begin
+      tick(6);
+      read_id = send_read(3, bad, BothHalves, AllWays);
+      run_wait(read_id, "read merged into a failing prefill");
+    end
+    wait_prefills(done_base + lines_sent, 2000);
+    wait_idle(3000, ok);
+    expect_true(pf_err_seen == err_base + errors_sent, $sformatf(
+                "%0d prefill errors reported, %0d expected", pf_err_seen - err_base, errors_sent));
+    check_occupancy($sformatf("round %0d after a failed prefill", round));
+    id = send_read(0, bad, BothHalves, NoWays, 3'd4);
+    run_wait(id, "read after a failed prefill");
+    expect_true(!is_done(id) || !done_error[id], "read after a failed prefill answered SLVERR");
+    expect_true(reads_of_line(bad, since) == 2, $sformatf(
+                "failed prefill and later read made %0d DRAM reads", reads_of_line(bad, since)));
+    other = fresh_line(rand_set());
+    id = send_read(1, other, BothHalves, NoWays, 3'd4);
+    run_wait(id, "unrelated read");
+    $display("%s: prefill round %0d done", name, round);
+  end
+
+  // A stream of prefills mixed with port traffic, more than the queue holds
+  for (int index = 0; index < 24; index++) begin
+    send_prefill(make_line(rand_set(), tag_next + below(12)), part_id_t'(below(NumParts)),
+                 part_masks[below(NumParts)] | one_way(below(NumWays)));
+    lines_sent++;
+    if (index % 3 == 0) begin
+      void'(send_read(below(NumPorts), make_line(rand_set(), tag_next + below(12)), BothHalves,
+                      AllWays));
+    end
+  end
+  tag_next += 12;
+  wait_prefills(done_base + lines_sent, 20000);
+  tick(20);
+  expect_true(pf_done_seen == done_base + lines_sent, $sformatf(
+              "%0d prefill lines finished, %0d sent", pf_done_seen - done_base, lines_sent));
+  test_end();
+endtask
+
+// Counters against the contents the test placed
+task automatic test_counters();
+  int unsigned hits_base[NumParts];
+  int unsigned hits_expected[NumParts];
+  int unsigned set_a, set_b;
+  line_addr_t a_lines[8];
+  line_addr_t b_lines[4];
+  maint_cmd_t cmd;
+  int cycles;
+  bit ok;
+  test_begin("counters");
+  start_empty();
+  memory_fixed(40);
+  set_a = rand_set();
+  set_b = (set_a + 3) % SetsPerSlice;
+  for (int part = 0; part < NumParts; part++) begin
+    hits_base[part] = hits_seen[part];
+    hits_expected[part] = 0;
+  end
+
+  // Lines of partitions 1 and 2 in set A, of partition 3 in set B
+  for (int way = 0; way < 8; way++) begin
+    a_lines[way] = fresh_line(set_a);
+    place(way % NumPorts, a_lines[way], way, way < 5 ? 3'd1 : 3'd2, way % 2 == 0);
+  end
+  for (int way = 0; way < 4; way++) begin
+    b_lines[way] = fresh_line(set_b);
+    place(way, b_lines[way], way + 4, 3'd3, 1'b0);
+  end
+  check_occupancy("after the placements");
+
+  // Read and write hits count for the requester's partition, misses and merges do not
+  for (int round = 0; round < 3; round++) begin
+    for (int way = 0; way < 8; way++) begin
+      int unsigned id;
+      part_id_t part;
+      part = part_id_t'((way + round) % NumParts);
+      if (way % 3 == 0)
+        id = send_write(
+            way % NumPorts, a_lines[way], rand_line(), rand_partial_strb(), AllWays, part
+        );
+      else id = send_read(way % NumPorts, a_lines[way], rand_halves(), AllWays, part);
+      run_wait(id, "hit");
+      hits_expected[part]++;
+    end
+  end
+  begin
+    line_addr_t missing;
+    int unsigned first_id, merged_id;
+    missing  = fresh_line(set_b);
+    first_id = send_read(0, missing, BothHalves, one_way(0), 3'd7);
+    tick(4);
+    merged_id = send_read(1, missing, BothHalves, one_way(0), 3'd7);
+    run_wait(first_id, "miss");
+    run_wait(merged_id, "merged read");
+    contents[slot_key(set_b, 0)] = '{1'b1, missing, 3'd7, 1'b0, '0};
+  end
+  wait_idle(3000, ok);
+  for (int part = 0; part < NumParts; part++) begin
+    expect_true(hits_seen[part] - hits_base[part] == hits_expected[part], $sformatf(
+                "partition %0d: %0d hits counted, %0d line requests hit",
+                part,
+                hits_seen[part] - hits_base[part],
+                hits_expected[part]
+                ));
+  end
+  check_occupancy("after the hits and a miss");
+
+  // An eviction by another partition, a consume-once read, a walk and a prefill
+  place(2, fresh_line(set_a), 0, 3'd2, 1'b0);
+  check_occupancy("after an eviction");
+  begin
+    int unsigned id;
+    id = send_read(3, b_lines[1], BothHalves, AllWays, 3'd0, 1'b1);
+    run_wait(id, "consume-once read");
+    contents[slot_key(set_b, 5)].valid = 1'b0;
+  end
+  check_occupancy("after a consume-once read");
+  cmd = walk_cmd(MatchPart, 1'b1, 1'b1);
+  cmd.part = 3'd2;
+  run_walk(cmd, 4 * SetsPerSlice + 2000, cycles);
+  foreach (contents[key]) if (contents[key].owner == 3'd2) contents[key].valid = 1'b0;
+  check_occupancy("after invalidating partition 2");
+  begin
+    line_addr_t line;
+    line = fresh_line(set_b);
+    send_prefill(line, 3'd4, one_way(9));
+    wait_prefills(pf_done_seen + 1, 2000);
+    contents[slot_key(set_b, 9)] = '{1'b1, line, 3'd4, 1'b0, '0};
+  end
+  check_occupancy("after a prefill");
+  test_end();
+endtask
+
+// Data errors: corrected reads are counted, uncorrectable ones reported with line and kind
+function automatic logic [CodeBits-1:0] check_bits(int first, int second);
+  logic [CodeBits-1:0] mask;
+  mask = '0;
+  mask[64+first] = 1'b1;
+  mask[64+second] = 1'b1;
+  return mask;
+endfunction
+
+function automatic bit ecc_next(ref int unsigned seen_index, input line_addr_t line,
+                                input ecc_kind_e kind);
+  if (seen_index >= ecc_seen.size()) return 1'b0;
+  seen_index++;
+  return ecc_seen[seen_index-1].line_addr == line && ecc_seen[seen_index-1].kind == kind;
+endfunction
+
+task automatic test_ecc_reports();
+  int unsigned seen_index;
+  int unsigned corr_base;
+  int unsigned corr_expected;
+  test_begin("ecc_reports");
+  memory_fixed(40);
+  seen_index = ecc_seen.size();
+  corr_base = ecc_corr_seen;
+  corr_expected = 0;
+  model.error_writes_may_land = 1'b1;
+  for (int round = 0; round < 4; round++) begin
+    line_addr_t line, victim, walked;
+    maint_cmd_t  cmd;
+    int unsigned id;
+    int unsigned set;
+    int way, granule, cycles;
+    logic [CodeBits-1:0] single;
+    bit ok;
+
+    // A single flipped bit is corrected and counted on every read of its granule
+    set = rand_set();
+    line = fresh_line(set);
+    way = below(NumWays);
+    granule = below(GranulesPerLine);
+    place(0, line, way, 3'd1, round % 2 == 1);
+    wait_idle(2000, ok);
+    single = CodeBits'(1) << below(64);
+    flip_data(set, way, granule, single);
+    id = send_read(1, line, BothHalves, AllWays);
+    run_wait(id, "read of a corrected granule");
+    corr_expected++;
+    expect_true(!done_error[id], "read of a corrected granule answered SLVERR");
+    id = send_read(1, line, granule < 4 ? 2'b10 : 2'b01, AllWays);
+    run_wait(id, "read of the other half");
+    wait_idle(2000, ok);
+    expect_true(ecc_seen.size() == seen_index, "a corrected read was reported uncorrectable");
+    expect_true(
+        ecc_corr_seen - corr_base == corr_expected, $sformatf(
+        "%0d corrected reads counted, %0d expected", ecc_corr_seen - corr_base, corr_expected));
+
+    // Two flipped check bits, after the single flip is undone: SLVERR on the read beat and a
+    // read report
+    flip_data(set, way, granule, single | check_bits(0, 1 + below(7)));
+    id = send_read(2, line, BothHalves, AllWays);
+    run_wait(id, "read of an uncorrectable granule");
+    expect_true(done_error[id], "read of an uncorrectable granule answered OKAY");
+    wait_idle(2000, ok);
+    expect_true(ecc_next(seen_index, line, EccKindRead), $sformatf(
+                "no read report for line %h", line));
+
+    // A partial write over the granule: SLVERR and a partial-write report
+    id = send_write(3, line, rand_line(), byte_strb(granule * 8 + below(8)), AllWays);
+    run_wait(id, "partial write over an uncorrectable granule");
+    expect_true(done_error[id], "partial write over an uncorrectable granule answered OKAY");
+    wait_idle(2000, ok);
+    expect_true(ecc_next(seen_index, line, EccKindPartial), $sformatf(
+                "no partial-write report for line %h", line));
+
+    // An eviction writes the poisoned line back and reports it
+    victim = fresh_line(set);
+    place(1, victim, way, 3'd1, 1'b0);
+    wait_idle(3000, ok);
+    expect_true(ecc_next(seen_index, line, EccKindWriteBack), $sformatf(
+                "no write-back report for the evicted line %h", line));
+
+    // A walk writes a dirty line with a bad granule back and reports it
+    walked = fresh_line(set);
+    place(2, walked, way, 3'd1, 1'b1);
+    wait_idle(2000, ok);
+    flip_data(set, way, granule, check_bits(2, 3 + below(5)));
+    cmd = walk_cmd(MatchRange, 1'b1, round % 2 == 0);
+    cmd.lo = walked;
+    cmd.hi = walked;
+    run_walk(cmd, 4 * SetsPerSlice + 2000, cycles);
+    wait_idle(3000, ok);
+    expect_true(ecc_next(seen_index, walked, EccKindWriteBack), $sformatf(
+                "no write-back report for the walked line %h", walked));
+    expect_true(ecc_seen.size() == seen_index, $sformatf(
+                "%0d data error reports more than expected", ecc_seen.size() - seen_index));
+    seen_index = ecc_seen.size();
+    $display("%s: data error round %0d done", name, round);
+  end
+  model.error_writes_may_land = 1'b0;
+  test_end();
+endtask
+
+// One port keeps its response credits exhausted; another port's misses still replay
+task automatic test_held_credits_replays();
+  test_begin("held_credits_replays");
+  memory_fixed(60);
+  for (int credits = 0; credits < 2; credits++) begin
+    line_addr_t filler;
+    int unsigned held[$];
+    int unsigned others[$];
+    bit ok;
+    memory_fixed(200);
+    filler = fresh_line(rand_set());
+    prime(0, filler, AllWays);
+
+    // Port 0 misses, then fills its response queue while the fills are out
+    for (int index = 0; index < 4; index++) begin
+      held.push_back(send_read(0, fresh_line(rand_set()), BothHalves, AllWays));
+    end
+    tick(10);
+    fill_response_queue(0, filler, RspQueueDepth - credits);
+    for (int index = 0; index < 12; index++) begin
+      others.push_back(send_read(1 + index % 3, fresh_line(rand_set()), BothHalves, AllWays));
+    end
+    foreach (others[index]) begin
+      wait_done(others[index], 2000, ok);
+      expect_true(ok, $sformatf(
+                  "credits %0d: read %0d of another port held behind port 0's response queue",
+                  credits,
+                  index
+                  ));
+    end
+    foreach (held[index]) begin
+      expect_true(!is_done(held[index]), "port 0 read answered without credits");
+    end
+    hold_drain[0] = 1'b0;
+    foreach (held[index]) run_wait(held[index], "port 0 read after the release", 4000);
+    $display("%s: held credits %0d done", name, credits);
+  end
+  test_end();
+endtask
+
+// Hits of one partition while another partition is flushed
+task automatic test_hits_under_walk();
+  localparam way_mask_t HotMask = 16'h8000;
+  line_addr_t hot[16];
+  int unsigned done_start, done_end, next;
+  int unsigned walk_window_done;
+  longint unsigned window_start;
+  maint_cmd_t cmd;
+  real alone, walking;
+  bit ok;
+  test_begin("hits_under_walk");
+  start_empty();
+  memory_fixed(60);
+  for (int index = 0; index < 16; index++) begin
+    hot[index] = fresh_line(index % SetsPerSlice);
+    void'(send_read(3, hot[index], 2'b01, HotMask));
+  end
+  for (int index = 0; index < 64; index++) begin
+    while (port_load(index % 3) > 24) tick();
+    void'(send_write(index % 3, fresh_line(rand_set()), rand_line(), '1, 16'h7FFF, 3'd1));
+  end
+  wait_idle(40000, ok);
+
+  // Hits alone
+  next = 0;
+  done_start = reads_done_on_port(3);
+  window_start = cycle;
+  while (cycle < window_start + 1000) begin
+    while (port_load(3) < 12) void'(send_read(3, hot[next++%16], 2'b01, HotMask));
+    tick();
+  end
+  done_end = reads_done_on_port(3);
+  alone = real'(done_end - done_start) / 1000.0;
+  wait_idle(20000, ok);
+
+  // Hits while partition 1 is flushed; the flush of a small slice is short, so walk again
+  cmd = walk_cmd(MatchPart, 1'b1, 1'b1);
+  cmd.part = 3'd1;
+  done_start = reads_done_on_port(3);
+  window_start = cycle;
+  fork
+    begin
+      int cycles;
+      while (cycle < window_start + 1000) run_walk(cmd, 4 * SetsPerSlice + 4000, cycles);
+    end
+    begin
+      while (cycle < window_start + 1000) begin
+        while (port_load(3) < 12) void'(send_read(3, hot[next++%16], 2'b01, HotMask));
+        tick();
+      end
+      walk_window_done = reads_done_on_port(3);
+    end
+  join
+  walking = real'(walk_window_done - done_start) / 1000.0;
+  $display("%s: hit throughput of port 3: %0.3f per cycle alone, %0.3f during flushes (%0.2f)",
+           name, alone, walking, walking / alone);
+  expect_true(walking >= 0.74 * alone, $sformatf(
+              "hits ran at %0.3f of their rate alone during a flush", walking / alone));
+  test_end();
+endtask
