@@ -89,7 +89,9 @@ it sends about 32 lines per finish latency, up to one line per cycle. At a
 descriptor boundary a slice waits for its own lines of the previous descriptor
 to finish, which costs up to one finish latency per descriptor and slice.
 The unit testbench measures these rates with every slice always ready and
-finish latencies drawn evenly between the given bounds.
+finish latencies drawn evenly between the given bounds. The limit is 32 lines
+per mean finish latency, and at most one line per cycle. The figures below are
+from the simulator with seed 1 (test ``stash_1``).
 
 .. list-table::
    :header-rows: 1
@@ -97,7 +99,7 @@ finish latencies drawn evenly between the given bounds.
    * - Descriptors
      - Finish latency (cycles)
      - Lines per cycle
-     - Limit of 32 lines per mean latency
+     - Limit
    * - 1 of 4,096 lines
      - 60 to 200
      - 0.24
@@ -120,7 +122,7 @@ finish latencies drawn evenly between the given bounds.
      - 0.25
    * - 32 of 64 lines
      - 60 to 200
-     - 0.19
+     - 0.18
      - 0.25
 
 A line counts against its slice from the send cycle until the cycle after its

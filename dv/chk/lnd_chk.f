@@ -11,6 +11,7 @@ dv/chk/lnd_tag_pipe_chk.sv
 dv/chk/lnd_mshr_chk.sv
 dv/chk/lnd_mshr_entry_chk.sv
 dv/chk/lnd_part_ctrl_chk.sv
+dv/chk/lnd_stash_chk.sv
 dv/chk/lnd_part_count_chk.sv
 dv/chk/lnd_maint_chk.sv
 dv/chk/lnd_maint_walk_chk.sv
@@ -20,3 +21,4 @@ dv/chk/lnd_mem_bind.sv
 dv/chk/lnd_slice_bind.sv
 dv/chk/lnd_maint_bind.sv
 dv/chk/lnd_top_bind.sv
+dv/chk/lnd_stash_bind.sv

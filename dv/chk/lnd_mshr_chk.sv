@@ -21,6 +21,9 @@ module lnd_mshr_chk
     input mshr_install_t                      install,
     input logic                               replay_valid,
     input mshr_replay_t                       replay,
+    input logic                               replay_offer_valid,
+    input logic                               replay_take,
+    input logic          [      NumPorts-1:0] credit_ok,
     input logic                               ar_valid,
     input logic                               ar_ready,
     input line_addr_t                         ar_addr,
@@ -29,7 +32,25 @@ module lnd_mshr_chk
     input mshr_idx_t                          r_id
 );
 
-  logic duplicate_line;
+  logic                     duplicate_line;
+  logic      [NumMshrs-1:0] servable;
+  logic                     offer_servable;
+  logic      [NumMshrs-1:0] servable_q;
+  logic                     offer_kept_q;
+  mshr_idx_t                offer_idx_q;
+  logic                     new_offer;
+
+  // Head targets that can be served now
+  function automatic logic can_serve(mshr_target_t target, logic [NumPorts-1:0] credit);
+    return target.write || target.prefill || credit[target.port];
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < NumMshrs; i++) begin
+      servable[i] = entry_replay_req[i] && can_serve(entry_head[i], credit_ok);
+    end
+    offer_servable = can_serve(replay.target, credit_ok);
+  end
 
   // Two live MSHRs for one line
   always_comb begin
@@ -78,6 +99,43 @@ module lnd_mshr_chk
   assert property (@(posedge clk) disable iff (!rst_n) replay_valid |->
       ((replay.target == entry_head[replay.idx]) && (replay.last == entry_last[replay.idx])))
   else $error("lnd_mshr: replay offer out of step with its target list");
+
+  // Remember the last cycle's offer and the entries that could be served then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      servable_q   <= '0;
+      offer_kept_q <= 1'b0;
+      offer_idx_q  <= '0;
+    end else begin
+      servable_q   <= servable;
+      offer_kept_q <= replay_valid && offer_servable && !replay_take;
+      offer_idx_q  <= replay.idx;
+    end
+  end
+
+  assign new_offer = replay_valid && !(offer_kept_q && (offer_idx_q == replay.idx));
+
+  // A new offer names an entry that could be served when it was picked
+  assert property (@(posedge clk) disable iff (!rst_n) new_offer |-> servable_q[replay.idx])
+  else $error("lnd_mshr: replay offer picked for an entry that could not be served");
+
+  // A read replay is offered and taken only while its port has response credit
+  assert property (@(posedge clk) disable iff (!rst_n) replay_take |-> replay_offer_valid)
+  else $error("lnd_mshr: replay taken while none is offered");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_offer_valid |-> (replay_valid && offer_servable))
+  else $error("lnd_mshr: read replay offered without response credit");
+  assert property (@(posedge clk) disable iff (!rst_n) replay_take |-> offer_servable)
+  else $error("lnd_mshr: read replay taken without response credit");
+
+  // An offer that lost its credit makes way for another entry in the next cycle, and an entry
+  // that can be served is offered within a cycle
+  assert property (@(posedge clk) disable iff (!rst_n) (replay_valid && !offer_servable) |=>
+      !(replay_valid && (replay.idx == offer_idx_q)))
+  else $error("lnd_mshr: replay offer without credit not withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_n) (!replay_offer_valid && (|servable)) |=>
+      replay_valid)
+  else $error("lnd_mshr: an entry that can be served is not offered");
 
   // Fill read handshake
   assert property (@(posedge clk) disable iff (!rst_n) (ar_valid && !ar_ready) |=>

@@ -32,6 +32,8 @@ module lnd_mshr
     output mshr_replay_t                       mshr_tag_replay,
     input  logic                               tag_mshr_replay_take_s0,
     input  logic                               tag_mshr_wake,
+    input  logic          [      NumPorts-1:0] tag_mshr_credit_ok,
+    output logic          [      NumPorts-1:0] mshr_tag_credit_wait,
     // forwarding copy from the eviction buffer
     output logic                               mshr_evict_pin_valid,
     output evict_idx_t                         mshr_evict_pin_idx,
@@ -53,6 +55,8 @@ module lnd_mshr
     input  logic                               evict_mshr_r_err
 );
 
+  typedef logic [NumPorts-1:0] port_mask_t;
+
   logic          [      NumMshrs-1:0] entry_valid;
   line_addr_t    [      NumMshrs-1:0] entry_line_addr;
   way_idx_t      [      NumMshrs-1:0] entry_way;
@@ -67,6 +71,7 @@ module lnd_mshr
   logic          [      NumMshrs-1:0] entry_copy_req;
   evict_idx_t    [      NumMshrs-1:0] entry_evict_idx;
   mshr_target_t  [      NumMshrs-1:0] entry_head;
+  port_mask_t    [      NumMshrs-1:0] entry_head_credit;
   logic          [      NumMshrs-1:0] entry_last;
   line_data_t    [      NumMshrs-1:0] entry_data;
   logic          [      NumMshrs-1:0] entry_dirty;
@@ -96,8 +101,14 @@ module lnd_mshr
 
   logic                               replay_valid_q;
   mshr_replay_t                       replay_q;
+  port_mask_t                         replay_credit_q;
+  logic                               replay_offer_ok;
   logic                               replay_load;
+  logic          [      NumMshrs-1:0] replay_servable;
+  port_mask_t                         replay_next_credit;
   logic          [      NumMshrs-1:0] replay_req;
+  logic          [      NumPorts-1:0] credit_wait_d;
+  logic          [      NumPorts-1:0] credit_wait_q;
   logic          [      NumMshrs-1:0] replay_gnt;
   mshr_replay_t                       replay_next;
 
@@ -174,6 +185,7 @@ module lnd_mshr
         .entry_mshr_copy_req      (entry_copy_req[i]),
         .entry_mshr_evict_idx     (entry_evict_idx[i]),
         .entry_mshr_head          (entry_head[i]),
+        .entry_mshr_head_credit   (entry_head_credit[i]),
         .entry_mshr_last          (entry_last[i]),
         .entry_mshr_data          (entry_data[i]),
         .entry_mshr_dirty         (entry_dirty[i])
@@ -268,9 +280,39 @@ module lnd_mshr
   assign mshr_tag_install_valid = install_valid_q;
   assign mshr_tag_install = install_q;
 
-  // Offer one replay, held until the pipeline takes it
-  assign replay_load = !replay_valid_q || tag_mshr_replay_take_s0;
-  assign replay_req = entry_replay_req & ~replay_offer_q;
+  // Offer one replay among the entries whose head target can be served now. A read needs
+  // response credit on its port. An offer whose port has lost its credit is withdrawn and
+  // another one picked, so that a port that stops taking R data holds back only its own reads.
+  always_comb begin
+    for (int i = 0; i < NumMshrs; i++) begin
+      replay_servable[i] = entry_replay_req[i] && !(|(entry_head_credit[i] & ~tag_mshr_credit_ok));
+    end
+  end
+
+  // Claim the credit of a port whose read replay waits, so that the port's own queued reads
+  // cannot take each returned beat first and starve the replay
+  always_comb begin
+    credit_wait_d = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (entry_replay_req[i]) begin
+        credit_wait_d = credit_wait_d | entry_head_credit[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_wait_q <= '0;
+    end else begin
+      credit_wait_q <= credit_wait_d;
+    end
+  end
+
+  assign mshr_tag_credit_wait = credit_wait_q;
+
+  assign replay_offer_ok = replay_valid_q && !(|(replay_credit_q & ~tag_mshr_credit_ok));
+  assign replay_load = !replay_offer_ok || tag_mshr_replay_take_s0;
+  assign replay_req = replay_servable & ~replay_offer_q;
 
   lnd_arb_rr #(
       .NumReq(NumMshrs)
@@ -284,6 +326,7 @@ module lnd_mshr
 
   always_comb begin
     replay_next = '0;
+    replay_next_credit = '0;
     for (int i = 0; i < NumMshrs; i++) begin
       if (replay_gnt[i]) begin
         replay_next.idx        = replay_next.idx | mshr_idx_t'(i);
@@ -293,23 +336,26 @@ module lnd_mshr
         replay_next.fill_err   = replay_next.fill_err | entry_fill_err[i];
         replay_next.last       = replay_next.last | entry_last[i];
         replay_next.target     = replay_next.target | entry_head[i];
+        replay_next_credit     = replay_next_credit | entry_head_credit[i];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      replay_valid_q <= 1'b0;
-      replay_offer_q <= '0;
-      replay_q       <= '0;
+      replay_valid_q  <= 1'b0;
+      replay_offer_q  <= '0;
+      replay_credit_q <= '0;
+      replay_q        <= '0;
     end else if (replay_load) begin
-      replay_valid_q <= |replay_req;
-      replay_offer_q <= replay_gnt;
-      replay_q       <= replay_next;
+      replay_valid_q  <= |replay_req;
+      replay_offer_q  <= replay_gnt;
+      replay_credit_q <= replay_next_credit;
+      replay_q        <= replay_next;
     end
   end
 
-  assign mshr_tag_replay_valid = replay_valid_q;
+  assign mshr_tag_replay_valid = replay_offer_ok;
   assign mshr_tag_replay = replay_q;
 
   // Send fill reads, each held until accepted

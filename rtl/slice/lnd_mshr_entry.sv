@@ -42,6 +42,7 @@ module lnd_mshr_entry
     output logic                         entry_mshr_copy_req,
     output evict_idx_t                   entry_mshr_evict_idx,
     output mshr_target_t                 entry_mshr_head,
+    output logic         [ NumPorts-1:0] entry_mshr_head_credit,
     output logic                         entry_mshr_last,
     output line_data_t                   entry_mshr_data,
     output logic                         entry_mshr_dirty
@@ -78,6 +79,14 @@ module lnd_mshr_entry
   target_idx_t                      head_q;
   target_count_t                    count_q;
   target_idx_t                      tail;
+  target_idx_t                      next_head;
+  // Only the kind and port of the next head are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_target_t                     next_head_target;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [    NumPorts-1:0] head_credit_q;
+  logic          [    NumPorts-1:0] head_credit_d;
+  logic                             head_credit_en;
   logic                             push_target;
   logic                             pop_target;
 
@@ -267,6 +276,27 @@ module lnd_mshr_entry
     end
   end
 
+  // Keep the port whose response credit the head target needs, so that the replay pick does
+  // not wait for the target list read
+  assign next_head = head_q + 1'b1;
+  assign head_credit_en = op_alloc || pop_target;
+  assign next_head_target = op_alloc ? tag_entry_op_s2.target : targets_q[next_head];
+
+  always_comb begin
+    head_credit_d = '0;
+    if (!next_head_target.write && !next_head_target.prefill) begin
+      head_credit_d[next_head_target.port] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_credit_q <= '0;
+    end else if (head_credit_en) begin
+      head_credit_q <= head_credit_d;
+    end
+  end
+
   // Track the replay in flight and the wait after a rejected one
   always_comb begin
     busy_d = busy_q;
@@ -313,6 +343,7 @@ module lnd_mshr_entry
   assign entry_mshr_copy_req = (phase_q == MshrCopyReq);
   assign entry_mshr_evict_idx = evict_idx_q;
   assign entry_mshr_head = targets_q[head_q];
+  assign entry_mshr_head_credit = head_credit_q;
   assign entry_mshr_last = (count_q == target_count_t'(1));
   assign entry_mshr_data = data_q;
   assign entry_mshr_dirty = |mask_q;
