@@ -374,6 +374,7 @@ module lnd_llc
       .ctrl_maint_cmd          (ctrl_maint_cmd),
       .ctrl_maint_reclaim_valid(ctrl_maint_reclaim_valid),
       .ctrl_maint_reclaim_ways (ctrl_maint_reclaim_ways),
+      .ctrl_maint_masks        (ctrl_port_masks),
       .maint_ctrl_busy         (maint_ctrl_busy),
       .maint_ctrl_done         (maint_ctrl_done),
       .maint_ctrl_reclaim_done (maint_ctrl_reclaim_done),
