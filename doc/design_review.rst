@@ -322,7 +322,7 @@ the requirements, the plan and the specification. These findings held.
      - Up to three later visits in flight, each loaded only while more
        entries are free than later visits are in flight. The write-back
        rate of a flush is reported.
-     - Walker unit test ``maint_walk_1024``; top test ``top_maint_flush_time``
+     - Walker unit test ``maint_walk_rate``; top test ``top_maint_flush_time``
    * - 24
      - A write-back error that arrives in the last cycles before done is
        seen by the engine only after its done.

@@ -23,11 +23,20 @@ until its walk starts, so the reclaims of several commits run as one walk. A
 reclaim that arrives in the cycle its walk is started is kept for the next
 walk.
 
+A partition can get a queued way back by a later commit. In every cycle, the
+engine drops from the queued reclaim each way that its partition has in the
+active mask on ``ctrl_maint_masks``, and then adds the ways of a reclaim that
+arrives in that cycle. The ways of a new reclaim are not masked in their own
+cycle, because the commit changes the active masks only at the end of it. A
+queued reclaim whose ways have all dropped out is no longer queued. The walk
+that runs is never changed by the masks.
+
 When no walk runs and every slice has finished its clear after reset, the
-engine starts the queued reclaim if there is one, and otherwise the queued
-command. A reclaim walks with ``match`` set to ``MatchReclaim``, ``clean`` and
-``invalidate`` set and ``reclaim_ways`` holding the merged ways. The start is a
-one-cycle pulse on ``maint_slice_start`` to all four walkers, and
+engine starts the queued reclaim if any of its ways is left, and otherwise the
+queued command. A reclaim walks with ``match`` set to ``MatchReclaim``,
+``clean`` and ``invalidate`` set and ``reclaim_ways`` holding the merged ways
+that are left in the start cycle. The start is a one-cycle pulse on
+``maint_slice_start`` to all four walkers in the next cycle, and
 ``maint_slice_cmd`` holds the command of the walk from that pulse until the
 walk is done.
 
@@ -44,7 +53,9 @@ pulse of the previous one.
      - Meaning
    * - ``maint_ctrl_busy``
      - High from the cycle after a command or reclaim arrives until its done
-       pulse, and while any other work is queued
+       pulse, and while any other work is queued. A queued reclaim whose ways
+       all came back stops holding it one cycle after the cycle they dropped
+       out
    * - ``maint_ctrl_done``, ``maint_ctrl_reclaim_done``
      - One pulse per command walk or reclaim walk
    * - ``maint_ctrl_err``
@@ -56,7 +67,8 @@ pulse of the previous one.
 
 Each queued command and reclaim keeps its own error flag, set by a write-back
 error from any slice (``slice_maint_wb_err_valid``). The flag of a merged
-reclaim starts with its first commit. The flag moves with the work when its
+reclaim starts with its first commit, and starts again with the next commit
+once every queued way has dropped out. The flag moves with the work when its
 walk starts, so an error that arrives while a command waits behind a reclaim
 is reported with both done pulses.
 
@@ -77,13 +89,18 @@ the slot did not write back. The walker puts the set and those ways into a
 queue of ``QueueDepth`` entries (8).
 
 The head of the queue is offered as a later visit (``again`` set, ``ways`` the
-dirty ways left) ahead of the next first visit. A later visit is loaded into
-the offer only in a cycle in which the eviction buffer has a free entry and
-no other later visit is offered or in flight. Its result is queued again if
-it still leaves dirty ways. Because an offer is held until it is taken, a
-later visit can reach S2 after other slots have used the last free entries.
-It then writes nothing back and its set returns to the queue with the same
-ways.
+dirty ways left) ahead of the next first visit. Up to three later visits can
+be in flight at once, counting the one in the offer and those at S1 and S2.
+A later visit whose result arrives in a cycle no longer counts in that cycle.
+Each later visit in flight can still take a free entry at its S2, so another
+one is loaded into the offer only in a cycle in which ``evict_walk_free_count``
+is greater than the number of later visits in flight and that number is below
+three. A set leaves the queue when its later visit is loaded and returns, if
+dirty ways are still left, only with its result, so a set never has two
+visits in flight, and its later visits never overlap its first visit. Because
+an offer is held until it is taken, a later visit can reach S2 after other
+slots have used the last free entries. It then writes nothing back and its
+set returns to the queue with the same ways.
 
 Each slot holds a place in the queue from the cycle it is offered. A result
 with no dirty ways left frees the place, any other result keeps it as a queue
@@ -133,7 +150,8 @@ Protocol with the tag pipeline
        order. ``dirty_left`` holds the matching dirty ways of the slot's mask
        that the slot did not write back
    * - ``evict_walk_free_count``
-     - Read in the cycle a later visit is loaded into the offer
+     - Read in the cycle a later visit is loaded into the offer, against the
+       later visits in flight
    * - ``evict_walk_live``, ``evict_walk_retire_valid``, ``evict_walk_retire_idx``
      - Snapshot at the end of the walk, and retirements that clear it
 
@@ -155,6 +173,9 @@ Ports
    * - ``ctrl_maint_reclaim_valid``, ``ctrl_maint_reclaim_ways``
      - in
      - A commit with ways to reclaim, and those ways for each partition
+   * - ``ctrl_maint_masks``
+     - in
+     - The active way mask of each partition, in every cycle
    * - ``slice_maint_wb_err_valid``
      - in
      - A write-back of that slice got an error response
@@ -195,10 +216,15 @@ Ports
 Limits
 ------
 
-Only one later visit is in flight at a time, so the later visits of a slice
-go at one every four or five cycles. The eviction buffer of 32 entries is the
-slower of the two whenever a write-back holds its entry for more than 128
-cycles on average.
+A set gets one later visit every five cycles at most, because its result
+goes through the queue before the next visit is loaded. A flush with dirty
+lines in many sets keeps three later visits in flight, which can issue up to
+three visits every four cycles. In the walker unit test, with every slot taken
+and each eviction entry held 60 cycles, a flush of 16 dirty lines per set
+writes back 0.49 lines per cycle, against 0.52 that the eviction buffer can
+retire. A walker that kept one later visit in flight would reach 0.27 there.
+Under port traffic, the walker's share of one tag-pipeline slot in four bounds
+the rate instead.
 
 Verification
 ------------
@@ -206,14 +232,17 @@ Verification
 The bound checkers ``lnd_maint_chk`` and ``lnd_maint_walk_chk`` (bind file
 ``lnd_maint_bind``) check the rules at the ports. For the walker, they check
 the held offer, one result per taken slot three cycles after its take and for
-its set, first visits in set order, later visits only for the ways left and
-one at a time, a later visit loaded only with a free entry, no queue overflow,
-the start only when idle, the command held during the walk, and a done pulse
-only after every entry live at the last result has retired, judged by the
-checker's own snapshot. For the engine, they check the start only when idle
-and after the clear, the command held while the walk runs, a queued reclaim
-ahead of a command, busy, and done only after all four walkers and of the kind
-started.
+its set, first visits in set order, later visits only for the ways left, at
+most three later visits in flight, each loaded only while more entries are
+free than later visits are in flight, one visit per set at a time, no queue
+overflow, the start only when idle, the command held during the walk, and a
+done pulse only after every entry live at the last result has retired, judged
+by the checker's own snapshot. For the engine, they keep their own queued
+reclaim, masked by the active masks in every cycle, and check the start only
+when idle and after the clear, the ways of each reclaim walk against it, no
+way of a partition's active mask in a reclaim walk, a queued reclaim ahead of
+a command, busy in every cycle, the command held while the walk runs, and done
+only after all four walkers and of the kind started.
 
 .. list-table:: Unit tests
    :header-rows: 1
@@ -229,10 +258,23 @@ started.
        later visits go on until no dirty way of a set is left, that each is
        loaded with a free entry, the held offer, and that done comes only
        after every entry live at the last result retired and soon after.
-       It measures the idle walk time, and resets in mid-walk
+       It checks the limit and the load rule of later visits and one visit
+       per set in flight, measures the idle walk time, and resets in
+       mid-walk. With ``+test=rate`` it runs flushes of 16 and of 8 dirty
+       lines in every set with every slot taken and a 60-cycle hold, prints
+       the write-back rate and checks that it reaches 0.9 of what the
+       eviction buffer model can retire (at 256 sets or more and a queue of
+       8)
    * - ``lnd_maint_tb``
-     - The engine with four walker models of random latency. It checks the
-       wait for the clear, reclaim before command, merging of reclaims across
-       commits, a second request swept across the start of a walk, busy in
-       every cycle, the error flag of each done pulse against the cycles of
-       the write-back errors, and a reset in mid-run
+     - The engine with four walker models of random latency and a model of
+       the active masks that commits change. It checks the wait for the
+       clear, reclaim before command, merging of reclaims across commits, a
+       second request swept across the start of a walk, busy in every cycle,
+       the error flag of each done pulse against the cycles of the write-back
+       errors, and a reset in mid-run. Ways lost with reclaim while a command
+       runs are given back before the reclaim starts: all of them (no reclaim
+       walk, busy falls with the command), one partition's (the walk takes
+       only the other's), some of them over two commits, lost again after
+       coming back, while waiting for the clear, and in the cycles around the
+       first cycle a walk can start. Random commits both take and give back
+       ways

@@ -8,6 +8,7 @@ bind lnd_maint lnd_maint_chk u_lnd_maint_chk (
     .ctrl_maint_cmd          (ctrl_maint_cmd),
     .ctrl_maint_reclaim_valid(ctrl_maint_reclaim_valid),
     .ctrl_maint_reclaim_ways (ctrl_maint_reclaim_ways),
+    .ctrl_maint_masks        (ctrl_maint_masks),
     .maint_ctrl_busy         (maint_ctrl_busy),
     .maint_ctrl_done         (maint_ctrl_done),
     .maint_ctrl_reclaim_done (maint_ctrl_reclaim_done),

@@ -27,6 +27,7 @@ module lnd_maint_walk_chk
 );
 
   localparam int RspDelay = 3;
+  localparam int MaxLater = 3;
   localparam int SetCountWidth = $clog2(SetsPerSlice + 1);
   localparam logic [SetCountWidth-1:0] AllSets = SetCountWidth'(SetsPerSlice);
 
@@ -43,7 +44,9 @@ module lnd_maint_walk_chk
   logic       [ SetsPerSlice-1:0] left_valid_q;
   way_mask_t                      left_q          [SetsPerSlice];
   logic       [SetCountWidth-1:0] dirty_sets_q;
-  logic                           later_out_q;
+  logic       [ SetsPerSlice-1:0] visit_out_q;
+  int                             later_out;
+  int                             later_before;
   logic                           walking_q;
   logic                           complete_q;
   logic       [SetCountWidth-1:0] dirty_sets_next;
@@ -75,7 +78,6 @@ module lnd_maint_walk_chk
       walking_q     <= 1'b0;
       first_count_q <= '0;
       dirty_sets_q  <= '0;
-      later_out_q   <= 1'b0;
       cmd_q         <= '0;
     end else begin
       if (maint_walk_start) begin
@@ -88,12 +90,36 @@ module lnd_maint_walk_chk
       if (tag_walk_take_s0 && !walk_tag_slot.again) begin
         first_count_q <= first_count_q + 1'b1;
       end
-      if (tag_walk_take_s0 && walk_tag_slot.again) begin
-        later_out_q <= 1'b1;
-      end else if (tag_walk_rsp_valid && taken_q[RspDelay-1].slot.again) begin
-        later_out_q <= 1'b0;
-      end
       dirty_sets_q <= dirty_sets_next;
+    end
+  end
+
+  // Sets with a visit between its take and its result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_out_q <= '0;
+    end else begin
+      if (tag_walk_rsp_valid) begin
+        visit_out_q[rsp_set] <= 1'b0;
+      end
+      if (tag_walk_take_s0) begin
+        visit_out_q[walk_tag_slot.set] <= 1'b1;
+      end
+    end
+  end
+
+  // Later visits offered or in the pipeline, with the one whose result
+  // arrives now, and those a load in this cycle must count
+  always_comb begin
+    later_out = (walk_tag_valid && walk_tag_slot.again) ? 1 : 0;
+    later_before = (walk_tag_valid && walk_tag_slot.again && tag_walk_take_s0) ? 1 : 0;
+    for (int stage = 0; stage < RspDelay; stage++) begin
+      if (taken_q[stage].valid && taken_q[stage].slot.again) begin
+        later_out++;
+        if (stage < RspDelay - 1) begin
+          later_before++;
+        end
+      end
     end
   end
 
@@ -170,21 +196,23 @@ module lnd_maint_walk_chk
       && walk_tag_slot.ways == '1)
   else $error("lnd_maint_walk: first visit out of set order or not of every way");
 
-  // Later visits only for dirty ways left, one at a time, started with a free entry
+  // Later visits only for dirty ways left, at most three, each loaded while more
+  // entries are free than later visits are in flight, one visit per set at a time
   assert property (@(posedge clk) disable iff (!rst_n) tag_walk_take_s0 && walk_tag_slot.again
       |-> left_valid_q[walk_tag_slot.set] && walk_tag_slot.ways == left_q[walk_tag_slot.set])
   else $error("lnd_maint_walk: later visit differs from the dirty ways left");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tag_walk_take_s0 && walk_tag_slot.again
-      |-> !later_out_q || (tag_walk_rsp_valid && taken_q[RspDelay-1].slot.again))
-  else $error("lnd_maint_walk: second later visit in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) later_out <= MaxLater)
+  else $error("lnd_maint_walk: more than three later visits in flight");
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_tag_valid && walk_tag_slot.again && !$past(
       walk_tag_valid && !tag_walk_take_s0
   ) |-> $past(
-      evict_walk_free_count
-  ) != '0)
-  else $error("lnd_maint_walk: later visit offered with no free eviction entry");
+      int'(evict_walk_free_count) > later_before
+  ))
+  else $error("lnd_maint_walk: later visit loaded without a free entry beyond those in flight");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_walk_take_s0 |-> !visit_out_q[walk_tag_slot.set])
+  else $error("lnd_maint_walk: second visit to a set in flight");
 
   // Queue of dirty sets
   assert property (@(posedge clk) disable iff (!rst_n) !(queue_push && queue_full))

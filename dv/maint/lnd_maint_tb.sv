@@ -11,69 +11,78 @@ module lnd_maint_tb;
   localparam int ResetCycle = 3000;
   localparam int IdleTimeout = 2000;
 
-  // Queued reclaim of one commit
-  typedef struct {
-    part_masks_t ways;
-    int          cycle;
-  } reclaim_rec_t;
-
   // Walk started by the design
   typedef struct {
-    bit reclaim;
-    int accept;
+    bit          reclaim;
+    int          accept;
+    part_masks_t ways;
   } walk_rec_t;
 
   // Design ports
-  logic                         clk;
-  logic                         rst_n;
-  logic                         clear_done;
-  logic                         cmd_valid;
-  maint_cmd_t                   cmd;
-  logic                         reclaim_valid;
-  part_masks_t                  reclaim_ways;
-  logic                         busy;
-  logic                         done;
-  logic                         reclaim_done;
-  logic                         err;
-  logic         [NumSlices-1:0] wb_err_valid;
-  logic                         start;
-  maint_cmd_t                   slice_cmd;
-  logic         [NumSlices-1:0] slice_done;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        clear_done;
+  logic                        cmd_valid;
+  maint_cmd_t                  cmd;
+  logic                        reclaim_valid;
+  part_masks_t                 reclaim_ways;
+  part_masks_t                 active;
+  logic                        busy;
+  logic                        done;
+  logic                        reclaim_done;
+  logic                        err;
+  logic        [NumSlices-1:0] wb_err_valid;
+  logic                        start;
+  maint_cmd_t                  slice_cmd;
+  logic        [NumSlices-1:0] slice_done;
 
   // Expected state, from the specification
-  bit                           cmd_pending;
-  maint_cmd_t                   cmd_expect;
-  int                           cmd_accept;
-  reclaim_rec_t                 reclaims           [        $];
-  bit                           running;
-  walk_rec_t                    walk;
-  int                           error_cycles       [        $];
-  int                           clear_cycle;
-  int                           idle_since;
+  bit                          cmd_pending;
+  maint_cmd_t                  cmd_expect;
+  int                          cmd_accept;
+  part_masks_t                 pend;
+  int                          pend_since;
+  int                          pend_commits;
+  part_masks_t                 last_left;
+  part_masks_t                 last_pulse;
+  int                          last_since;
+  int                          last_commits;
+  bit                          running;
+  walk_rec_t                   walk;
+  int                          error_cycles        [        $];
+  int                          clear_cycle;
+  int                          idle_since;
 
   // Walker models
-  bit           [NumSlices-1:0] walker_busy;
-  int                           walker_due         [NumSlices];
-  int                           last_walker_done;
-  maint_cmd_t                   walk_cmd;
-  int                           latency_min;
-  int                           latency_max;
+  bit          [NumSlices-1:0] walker_busy;
+  int                          walker_due          [NumSlices];
+  int                          last_walker_done;
+  maint_cmd_t                  walk_cmd;
+  int                          latency_min;
+  int                          latency_max;
+
+  // Active masks, and the commit of the coming cycle
+  part_masks_t                 active_masks;
+  bit                          next_commit_valid;
+  part_masks_t                 next_commit_masks;
+  logic        [ NumParts-1:0] next_commit_reclaim;
 
   // Stimulus of the coming cycle
-  bit                           next_cmd_valid;
-  maint_cmd_t                   next_cmd;
-  bit                           next_reclaim_valid;
-  part_masks_t                  next_reclaim_ways;
-  logic         [NumSlices-1:0] next_wb_err;
+  bit                          next_cmd_valid;
+  maint_cmd_t                  next_cmd;
+  logic        [NumSlices-1:0] next_wb_err;
 
-  int                           cycle;
-  int                           passed;
-  int                           failed;
-  int                           cmd_walks;
-  int                           reclaim_walks;
-  int                           merged_walks;
-  int                           err_dones;
-  int                           refused;
+  int                          cycle;
+  int                          passed;
+  int                          failed;
+  int                          cmd_walks;
+  int                          reclaim_walks;
+  int                          merged_walks;
+  int                          err_dones;
+  int                          refused;
+  int                          commits;
+  int                          ways_dropped;
+  int                          reclaims_dropped;
 
   lnd_maint u_dut (
       .clk                     (clk),
@@ -83,6 +92,7 @@ module lnd_maint_tb;
       .ctrl_maint_cmd          (cmd),
       .ctrl_maint_reclaim_valid(reclaim_valid),
       .ctrl_maint_reclaim_ways (reclaim_ways),
+      .ctrl_maint_masks        (active),
       .maint_ctrl_busy         (busy),
       .maint_ctrl_done         (done),
       .maint_ctrl_reclaim_done (reclaim_done),
@@ -122,12 +132,26 @@ module lnd_maint_tb;
     return value;
   endfunction
 
-  function automatic part_masks_t random_ways();
+  function automatic part_masks_t and_not(part_masks_t left, part_masks_t right);
+    part_masks_t result;
+    for (int part = 0; part < NumParts; part++) begin
+      result[part] = left[part] & ~right[part];
+    end
+    return result;
+  endfunction
+
+  // Ways that some partitions lose, taken from their active masks
+  function automatic part_masks_t random_loss();
     part_masks_t ways;
     ways = '0;
+    if (active_masks == '0) begin
+      return ways;
+    end
     while (ways == '0) begin
       for (int part = 0; part < NumParts; part++) begin
-        ways[part] = ($urandom_range(3) == 0) ? way_mask_t'($urandom()) : '0;
+        if ($urandom_range(3) == 0) begin
+          ways[part] = active_masks[part] & way_mask_t'($urandom());
+        end
       end
     end
     return ways;
@@ -143,16 +167,23 @@ module lnd_maint_tb;
     return 1'b0;
   endfunction
 
-  // Forget everything, as a reset of the block does
+  // Forget everything, as a reset of the block does. The active masks are
+  // not the engine's, so they stay.
   task automatic clear_models();
     cmd_pending = 1'b0;
-    reclaims.delete();
+    pend = '0;
+    pend_since = 0;
+    pend_commits = 0;
+    last_left = '0;
+    last_pulse = '0;
+    last_since = 0;
+    last_commits = 0;
     running = 1'b0;
     error_cycles.delete();
     walker_busy = '0;
     idle_since = cycle;
     next_cmd_valid = 1'b0;
-    next_reclaim_valid = 1'b0;
+    next_commit_valid = 1'b0;
     next_wb_err = '0;
   endtask
 
@@ -165,52 +196,32 @@ module lnd_maint_tb;
     slice_done = '0;
   endtask
 
-  // A walk starts: check its command against the queue
+  // A walk starts, decided in the previous cycle: check its command against
+  // the ways left queued in that cycle. A reclaim of that cycle waits for
+  // the next walk.
   task automatic take_start();
     check(!running && walker_busy == '0, "start while a walk runs");
     check(clear_done && clear_cycle < cycle, "start before the clear was done");
     walk_cmd = slice_cmd;
     if (slice_cmd.match == MatchReclaim) begin
-      part_masks_t must;
-      part_masks_t may;
-      int accept;
-      int mandatory;
-      must = '0;
-      may = '0;
-      accept = cycle;
-      mandatory = 0;
-      foreach (reclaims[index]) begin
-        if (reclaims[index].cycle < cycle - 1) begin
-          must |= reclaims[index].ways;
-          mandatory++;
-        end else begin
-          may |= reclaims[index].ways;
-        end
-      end
       check(slice_cmd.clean && slice_cmd.invalidate, "reclaim walk does not clean and invalidate");
-      check(reclaims.size() != 0, "reclaim walk with nothing queued");
-      if (slice_cmd.reclaim_ways == (must | may) && may != '0) begin
-        mandatory = reclaims.size();
-      end else begin
-        check(slice_cmd.reclaim_ways == must, "reclaim walk ways differ from the merged commits");
-      end
-      for (int index = 0; index < mandatory; index++) begin
-        accept = (reclaims[0].cycle < accept) ? reclaims[0].cycle : accept;
-        void'(reclaims.pop_front());
-      end
-      if (mandatory > 1) begin
+      check(last_left != '0, "reclaim walk with nothing queued");
+      check(slice_cmd.reclaim_ways == last_left, $sformatf(
+            "reclaim walk ways %h, expected %h", slice_cmd.reclaim_ways, last_left));
+      if (last_commits > 1) begin
         merged_walks++;
       end
-      walk = '{reclaim: 1'b1, accept: accept};
+      walk = '{reclaim: 1'b1, accept: last_since, ways: slice_cmd.reclaim_ways};
+      pend = last_pulse;
+      pend_since = cycle - 1;
+      pend_commits = (last_pulse != '0) ? 1 : 0;
       reclaim_walks++;
     end else begin
       check(cmd_pending, "command walk with no command queued");
       check(slice_cmd == cmd_expect, "command walk differs from the command written");
-      foreach (reclaims[index]) begin
-        check(reclaims[index].cycle >= cycle - 1, "command started ahead of a queued reclaim");
-      end
+      check(last_left == '0, "command started ahead of a queued reclaim");
       cmd_pending = 1'b0;
-      walk = '{reclaim: 1'b0, accept: cmd_accept};
+      walk = '{reclaim: 1'b0, accept: cmd_accept, ways: '0};
       cmd_walks++;
     end
     running = 1'b1;
@@ -254,7 +265,7 @@ module lnd_maint_tb;
     end
 
     // Busy while a command or reclaim is queued or running
-    expect_busy = cmd_pending || reclaims.size() != 0 || running;
+    expect_busy = cmd_pending || pend != '0 || running;
     check(busy == expect_busy, $sformatf("busy %0b, expected %0b", busy, expect_busy));
 
     // Queued work starts soon once the engine is idle
@@ -266,6 +277,8 @@ module lnd_maint_tb;
 
   // Inputs of this cycle
   task automatic drive();
+    part_masks_t pulse;
+    part_masks_t left;
     drive_idle();
     clear_done = (cycle >= clear_cycle);
     for (int slice = 0; slice < NumSlices; slice++) begin
@@ -288,17 +301,45 @@ module lnd_maint_tb;
         cmd_accept = cycle;
       end
     end
-    if (next_reclaim_valid) begin
-      reclaim_valid = 1'b1;
-      reclaim_ways  = next_reclaim_ways;
-      reclaims.push_back('{ways: next_reclaim_ways, cycle: cycle});
+
+    // A commit changes the active masks at the end of its cycle, and
+    // reclaims the ways lost by partitions with the reclaim bit
+    active = active_masks;
+    pulse  = '0;
+    if (next_commit_valid) begin
+      for (int part = 0; part < NumParts; part++) begin
+        if (next_commit_reclaim[part]) begin
+          pulse[part] = active_masks[part] & ~next_commit_masks[part];
+        end
+      end
+      active_masks = next_commit_masks;
+      commits++;
     end
+    if (pulse != '0) begin
+      reclaim_valid = 1'b1;
+      reclaim_ways  = pulse;
+    end
+
+    // Queued ways drop out while their partition has them active
+    left = and_not(pend, active);
+    ways_dropped += (left != pend) ? 1 : 0;
+    reclaims_dropped += (pend != '0 && left == '0) ? 1 : 0;
+    last_left = left;
+    last_pulse = pulse;
+    last_since = pend_since;
+    last_commits = pend_commits;
+    if (left == '0) begin
+      pend_since   = cycle;
+      pend_commits = 0;
+    end
+    pend_commits += (pulse != '0) ? 1 : 0;
+    pend = part_masks_t'(left | pulse);
     wb_err_valid = next_wb_err;
     if (next_wb_err != '0) begin
       error_cycles.push_back(cycle);
     end
     next_cmd_valid = 1'b0;
-    next_reclaim_valid = 1'b0;
+    next_commit_valid = 1'b0;
     next_wb_err = '0;
   endtask
 
@@ -322,10 +363,39 @@ module lnd_maint_tb;
     run_cycle();
   endtask
 
-  task automatic send_reclaim(part_masks_t ways);
-    next_reclaim_valid = 1'b1;
-    next_reclaim_ways  = ways;
+  // A commit to new masks, with the reclaim bit of the partitions given
+  task automatic send_commit(part_masks_t masks, logic [NumParts-1:0] reclaim_bits);
+    next_commit_valid   = 1'b1;
+    next_commit_masks   = masks;
+    next_commit_reclaim = reclaim_bits;
     run_cycle();
+  endtask
+
+  // A commit where partitions lose the ways given, with reclaim
+  task automatic send_loss(part_masks_t ways);
+    logic [NumParts-1:0] reclaim_bits;
+    for (int part = 0; part < NumParts; part++) begin
+      reclaim_bits[part] = (ways[part] != '0);
+    end
+    send_commit(and_not(active_masks, ways), reclaim_bits);
+  endtask
+
+  // A commit where partitions get the ways given back, without reclaim
+  task automatic send_gain(part_masks_t ways);
+    send_commit(part_masks_t'(active_masks | ways), '0);
+  endtask
+
+  task automatic send_reclaim();
+    send_loss(random_loss());
+  endtask
+
+  // Every partition gets every way back, once nothing is queued
+  task automatic restore_masks();
+    part_masks_t all_ways;
+    all_ways = '1;
+    if (active_masks != all_ways) begin
+      send_commit(all_ways, '0);
+    end
   endtask
 
   task automatic send_err(int slice);
@@ -354,6 +424,19 @@ module lnd_maint_tb;
     check(running, "no walk started");
   endtask
 
+  // Wait for the next walk to start, after the one running
+  task automatic wait_next_start();
+    int walks;
+    int steps;
+    walks = cmd_walks + reclaim_walks;
+    steps = 0;
+    while (cmd_walks + reclaim_walks == walks && steps < IdleTimeout) begin
+      run_cycle();
+      steps++;
+    end
+    check(cmd_walks + reclaim_walks != walks, "no next walk started");
+  endtask
+
   // Reset of the block, with the clear after it
   task automatic block_reset(int clear_after);
     @(negedge clk);
@@ -377,7 +460,7 @@ module lnd_maint_tb;
     run_cycles(4);
     send_cmd(random_cmd());
     run_cycles(3);
-    send_reclaim(random_ways());
+    send_reclaim();
     run_cycles(5);
     send_err(2);
     run_cycles(20);
@@ -420,9 +503,9 @@ module lnd_maint_tb;
     send_cmd(random_cmd());
     wait_start();
     run_cycles(5);
-    send_reclaim(random_ways());
+    send_reclaim();
     run_cycles(10);
-    send_reclaim(random_ways());
+    send_reclaim();
     run_cycles(5);
     send_cmd(random_cmd());
     check(refused > 0, "command accepted while busy");
@@ -433,8 +516,9 @@ module lnd_maint_tb;
 
   task automatic test_same_cycle();
     $display("maint: reclaim and command in the same cycle");
-    next_reclaim_valid = 1'b1;
-    next_reclaim_ways  = random_ways();
+    next_commit_valid   = 1'b1;
+    next_commit_masks   = and_not(active_masks, random_loss());
+    next_commit_reclaim = '1;
     send_cmd(random_cmd());
     wait_start();
     check(walk.reclaim, "command started ahead of a reclaim of the same cycle");
@@ -445,11 +529,11 @@ module lnd_maint_tb;
     int reclaims_before;
     $display("maint: reclaim while a reclaim runs");
     reclaims_before = reclaim_walks;
-    send_reclaim(random_ways());
+    send_reclaim();
     wait_start();
     run_cycles(10);
     send_err(3);
-    send_reclaim(random_ways());
+    send_reclaim();
     wait_idle();
     check(reclaim_walks == reclaims_before + 2, "second reclaim did not get its own walk");
   endtask
@@ -460,24 +544,199 @@ module lnd_maint_tb;
     latency_min = 5;
     latency_max = 30;
     for (int offset = 0; offset <= 6; offset++) begin
-      send_reclaim(random_ways());
+      restore_masks();
+      send_reclaim();
       run_cycles(offset);
-      send_reclaim(random_ways());
+      send_reclaim();
       wait_idle();
-      send_reclaim(random_ways());
+      restore_masks();
+      send_reclaim();
       run_cycles(offset);
       send_cmd(random_cmd());
       wait_idle();
+      restore_masks();
       send_cmd(random_cmd());
       run_cycles(offset);
-      send_reclaim(random_ways());
+      send_reclaim();
       wait_idle();
     end
   endtask
 
+  // Ways lost with reclaim while a command runs, and given back before the
+  // reclaim starts: all of them, those of one partition, or some of them
+  task automatic test_regain();
+    part_masks_t lost;
+    part_masks_t back;
+    int reclaims_before;
+    int drops_before;
+    int errs;
+    $display("maint: ways given back before their reclaim starts");
+    latency_min = 60;
+    latency_max = 90;
+
+    // All ways back: the reclaim never starts, busy falls with the command
+    restore_masks();
+    reclaims_before = reclaim_walks;
+    drops_before = reclaims_dropped;
+    lost = '0;
+    lost[2] = 16'h0f00;
+    send_cmd(random_cmd());
+    wait_start();
+    run_cycles(5);
+    send_loss(lost);
+    run_cycles(8);
+    check(busy, "not busy with a reclaim queued");
+    send_gain(lost);
+    wait_idle();
+    check(reclaim_walks == reclaims_before, "reclaim walked after its ways came back");
+    check(reclaims_dropped == drops_before + 1, "queued reclaim not dropped");
+
+    // One partition's ways back: the walk takes only the other's
+    restore_masks();
+    reclaims_before = reclaim_walks;
+    lost = '0;
+    lost[2] = 16'h00f0;
+    lost[5] = 16'h8001;
+    back = '0;
+    back[2] = lost[2];
+    send_cmd(random_cmd());
+    wait_start();
+    run_cycles(3);
+    send_loss(lost);
+    run_cycles(4);
+    send_gain(back);
+    wait_next_start();
+    check(walk.reclaim && walk.ways[2] == '0 && walk.ways[5] == lost[5] && walk.ways == and_not(
+          lost, back), $sformatf(
+          "reclaim walk ways %h after partition 2 got its ways back", walk.ways));
+    wait_idle();
+    check(reclaim_walks == reclaims_before + 1, "reclaim of partition 5 did not walk");
+
+    // Some ways back, over two commits
+    restore_masks();
+    lost = '0;
+    lost[0] = 16'hf000;
+    back = '0;
+    back[0] = 16'h3000;
+    send_cmd(random_cmd());
+    wait_start();
+    send_loss(lost);
+    run_cycles(2);
+    back[0] = 16'h1000;
+    send_gain(back);
+    back[0] = 16'h2000;
+    send_gain(back);
+    wait_next_start();
+    check(walk.reclaim && walk.ways[0] == 16'hc000, $sformatf(
+          "reclaim walk ways %h after ways 12 and 13 came back", walk.ways));
+    wait_idle();
+
+    // Lost, back and lost again: the way is reclaimed
+    restore_masks();
+    lost = '0;
+    lost[7] = 16'h0003;
+    send_cmd(random_cmd());
+    wait_start();
+    send_loss(lost);
+    send_gain(lost);
+    run_cycles(3);
+    send_loss(lost);
+    wait_next_start();
+    check(walk.reclaim && walk.ways == lost, "reclaim lost again after coming back");
+    wait_idle();
+
+    // A reclaim waiting for the clear goes away and busy falls
+    restore_masks();
+    reclaims_before = reclaim_walks;
+    block_reset(100);
+    run_cycles(3);
+    lost = '0;
+    lost[4] = 16'h00ff;
+    send_loss(lost);
+    run_cycles(10);
+    check(busy, "not busy with a reclaim waiting for the clear");
+    send_gain(lost);
+    run_cycles(2);
+    check(!busy, "busy after the queued reclaim's ways all came back");
+    wait_idle();
+    run_cycles(100);
+    check(reclaim_walks == reclaims_before, "reclaim walked after its ways came back");
+
+    // Ways of one partition back a few cycles either side of the clear, the
+    // first cycle a walk may start
+    for (int offset = -3; offset <= 1; offset++) begin
+      restore_masks();
+      block_reset(20);
+      run_cycles(2);
+      lost = '0;
+      lost[1] = 16'h0f0f;
+      lost[3] = 16'h00c0;
+      back = '0;
+      back[1] = lost[1];
+      send_loss(lost);
+      while (cycle < clear_cycle + offset - 1) begin
+        run_cycle();
+      end
+      send_gain(back);
+      wait_idle();
+      check(walk.reclaim && walk.ways == ((offset <= 0) ? and_not(lost, back) : lost), $sformatf(
+            "reclaim walk ways %h with the ways back %0d cycles from the clear", walk.ways, offset
+            ));
+    end
+
+    // Ways back one to five cycles after the loss, with the engine idle
+    for (int offset = 1; offset <= 5; offset++) begin
+      restore_masks();
+      lost = '0;
+      lost[offset] = 16'h0ff0;
+      send_loss(lost);
+      run_cycles(offset - 1);
+      send_gain(lost);
+      wait_idle();
+    end
+
+    // A write-back error of a reclaim that went away is not reported by the
+    // reclaim of the next commit
+    restore_masks();
+    latency_min = 60;
+    latency_max = 90;
+    send_cmd(random_cmd());
+    wait_start();
+    run_cycles(20);
+    lost = '0;
+    lost[3] = 16'h0300;
+    send_loss(lost);
+    run_cycles(2);
+    send_err(1);
+    run_cycles(10);
+    send_gain(lost);
+    lost = '0;
+    lost[5] = 16'h0030;
+    send_loss(lost);
+    wait_next_start();
+    check(walk.reclaim && walk.ways == lost, "reclaim of the later commit did not walk alone");
+    errs = err_dones;
+    wait_idle();
+    check(err_dones == errs, "error of a dropped reclaim reported by the next one");
+
+    // A command behind a reclaim whose ways all came back starts at once
+    restore_masks();
+    latency_min = 60;
+    latency_max = 90;
+    send_cmd(random_cmd());
+    wait_start();
+    lost = '0;
+    lost[6] = 16'h0010;
+    send_loss(lost);
+    run_cycles(2);
+    send_gain(lost);
+    wait_idle();
+    restore_masks();
+  endtask
+
   // Random traffic with a reset in the middle
   task automatic test_random();
-    $display("maint: random commands, reclaims and errors");
+    $display("maint: random commands, commits, reclaims and errors");
     for (int step = 0; step < RandomCycles; step++) begin
       latency_min = (step / 1000 % 2 == 0) ? 1 : 20;
       latency_max = (step / 1000 % 2 == 0) ? 12 : 150;
@@ -485,9 +744,17 @@ module lnd_maint_tb;
         next_cmd_valid = 1'b1;
         next_cmd = random_cmd();
       end
-      if ($urandom_range(99) == 0) begin
-        next_reclaim_valid = 1'b1;
-        next_reclaim_ways  = random_ways();
+      if ($urandom_range(49) == 0) begin
+        next_commit_valid = 1'b1;
+        for (int part = 0; part < NumParts; part++) begin
+          next_commit_masks[part] = active_masks[part] ^ (way_mask_t'($urandom())
+              & way_mask_t'($urandom()) & way_mask_t'($urandom()));
+          next_commit_reclaim[part] = ($urandom_range(2) != 0);
+        end
+        // Some commits give every partition all its ways back
+        if ($urandom_range(3) == 0) begin
+          next_commit_masks = '1;
+        end
       end
       for (int slice = 0; slice < NumSlices; slice++) begin
         next_wb_err[slice] = ($urandom_range(399) == 0);
@@ -516,6 +783,9 @@ module lnd_maint_tb;
     merged_walks = 0;
     err_dones = 0;
     refused = 0;
+    commits = 0;
+    ways_dropped = 0;
+    reclaims_dropped = 0;
     cycle = 0;
     last_walker_done = 0;
     latency_min = 10;
@@ -527,7 +797,9 @@ module lnd_maint_tb;
     $display("maint: seed %0d", seed);
 
     drive_idle();
-    clear_done  = 1'b0;
+    active_masks = '1;
+    active = active_masks;
+    clear_done = 1'b0;
     clear_cycle = 1 << 30;
     clear_models();
     rst_n = 1'b0;
@@ -539,15 +811,20 @@ module lnd_maint_tb;
     test_merge();
     latency_min = 10;
     latency_max = 60;
+    restore_masks();
     test_same_cycle();
     test_reclaim_during_reclaim();
     test_sweep();
+    test_regain();
     test_random();
 
     check(cmd_walks > 50 && reclaim_walks > 20 && merged_walks > 2 && err_dones > 5,
           "too little traffic");
+    check(ways_dropped > 20 && reclaims_dropped > 5, "too few queued ways given back");
     $display("maint: %0d commands, %0d reclaims (%0d merged), %0d with err, %0d refused",
              cmd_walks, reclaim_walks, merged_walks, err_dones, refused);
+    $display("maint: %0d commits, queued ways given back in %0d cycles, %0d reclaims dropped",
+             commits, ways_dropped, reclaims_dropped);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "maint: FAIL");

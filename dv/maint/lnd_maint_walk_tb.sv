@@ -16,6 +16,10 @@ module lnd_maint_walk_tb
   localparam int WalkTimeout = 400 * SetsPerSlice + 20000;
   localparam int QuietCycles = 60;
   localparam int FullThroughputDepth = 5;
+  localparam int MaxLater = 3;
+  localparam int RateSets = 256;
+  localparam int RateDepth = 8;
+  localparam real RateShare = 0.9;
 
   typedef logic [NumEvict-1:0] evict_vec_t;
 
@@ -23,6 +27,7 @@ module lnd_maint_walk_tb
   typedef struct {
     string name;
     int    dirty_max;
+    int    dirty_min;
     int    take_pct;
     int    other_pct;
     int    port_evict_pct;
@@ -32,6 +37,7 @@ module lnd_maint_walk_tb
     int    latency_max;
     bit    tail;
     bit    timed;
+    bit    rated;
   } scenario_t;
 
   // Slot between its take and its S2
@@ -72,6 +78,8 @@ module lnd_maint_walk_tb
   bit                               left_valid       [SetsPerSlice];
   int                               next_first;
   int                               later_inflight;
+  bit                               visit_out        [SetsPerSlice];
+  int                               returned_set;
   int                               results_due;
 
   // Tag pipeline model
@@ -103,6 +111,7 @@ module lnd_maint_walk_tb
   bit                               prev_take;
   walk_slot_t                       prev_slot;
   int                               prev_free;
+  int                               prev_later;
 
   int                               cycle;
   int                               passed;
@@ -113,6 +122,7 @@ module lnd_maint_walk_tb
   int                               walk_writebacks;
   int                               other_allocs;
   int                               max_queue;
+  int                               max_later;
 
   lnd_maint_walk #(
       .SetsPerSlice(SetsPerSlice),
@@ -161,11 +171,19 @@ module lnd_maint_walk_tb
     return -1;
   endfunction
 
+  // Exactly count ways, picked at random
   function automatic way_mask_t random_ways(int count);
     way_mask_t ways;
-    ways = '0;
-    for (int index = 0; index < count; index++) begin
-      ways[$urandom_range(NumWays-1)] = 1'b1;
+    int picked;
+    ways   = '0;
+    picked = 0;
+    while (picked < count && picked < NumWays) begin
+      int way;
+      way = $urandom_range(NumWays - 1);
+      if (!ways[way]) begin
+        ways[way] = 1'b1;
+        picked++;
+      end
     end
     return ways;
   endfunction
@@ -219,6 +237,7 @@ module lnd_maint_walk_tb
       first_seen[set] = 0;
       left[set] = '0;
       left_valid[set] = 1'b0;
+      visit_out[set] = 1'b0;
     end
     for (int entry = 0; entry < NumEvict; entry++) begin
       entry_live[entry] = 1'b0;
@@ -235,6 +254,8 @@ module lnd_maint_walk_tb
     prev_valid = 1'b0;
     prev_take = 1'b0;
     prev_free = NumEvict;
+    prev_later = 0;
+    returned_set = -1;
   endtask
 
   task automatic drive_idle();
@@ -251,7 +272,7 @@ module lnd_maint_walk_tb
   // Fill the cache model before a walk
   task automatic fill_cache();
     for (int set = 0; set < SetsPerSlice; set++) begin
-      dirty_model[set] = random_ways($urandom_range(scen.dirty_max));
+      dirty_model[set] = random_ways($urandom_range(scen.dirty_max, scen.dirty_min));
       owed[set] = '0;
       first_seen[set] = 0;
       left[set] = '0;
@@ -275,6 +296,7 @@ module lnd_maint_walk_tb
   // Outputs of the last clock edge
   task automatic observe();
     bit new_offer;
+    int later_now;
 
     if (offer_valid) begin
       check(walking, "slot offered while no walk runs");
@@ -285,8 +307,15 @@ module lnd_maint_walk_tb
     end
     new_offer = offer_valid && !(prev_valid && !prev_take);
     if (new_offer && offer_slot.again) begin
-      check(prev_free != 0, "later visit offered while no eviction entry was free");
+      check(prev_free > prev_later, $sformatf(
+            "later visit loaded with %0d free entries and %0d later visits in flight",
+            prev_free,
+            prev_later
+            ));
     end
+    later_now = (offer_valid && offer_slot.again ? 1 : 0) + later_inflight;
+    check(later_now <= MaxLater, "more than three later visits in flight");
+    max_later = (later_now > max_later) ? later_now : max_later;
 
     if (done) begin
       check(walking, "done while no walk runs");
@@ -337,6 +366,7 @@ module lnd_maint_walk_tb
       if (record.again) begin
         later_inflight--;
       end
+      returned_set = record.rsp.set;
       if (walking && !last_seen && model_complete()) begin
         last_seen = 1'b1;
         last_rsp_cycle = cycle;
@@ -426,12 +456,15 @@ module lnd_maint_walk_tb
             offer_slot.set < SetsPerSlice && left_valid[offer_slot.set]
                 && offer_slot.ways == left[offer_slot.set],
             "later visit differs from the dirty ways left");
-        check(later_inflight == 0, "second later visit in flight");
         later_inflight++;
         later_taken++;
         if (offer_slot.set < SetsPerSlice) begin
           left_valid[offer_slot.set] = 1'b0;
         end
+      end
+      if (offer_slot.set < SetsPerSlice) begin
+        check(!visit_out[offer_slot.set], "second visit to a set in flight");
+        visit_out[offer_slot.set] = 1'b1;
       end
       results_due++;
       slot_queue.push_back('{slot: offer_slot, s2_cycle: cycle + SlotDelay - 1});
@@ -440,6 +473,10 @@ module lnd_maint_walk_tb
 
   // Clock edge of the models
   task automatic update_models();
+    if (returned_set >= 0) begin
+      visit_out[returned_set] = 1'b0;
+      returned_set = -1;
+    end
     if (retire_pick >= 0) begin
       entry_live[retire_pick]  = 1'b0;
       need_retire[retire_pick] = 1'b0;
@@ -459,6 +496,7 @@ module lnd_maint_walk_tb
     prev_take  = take;
     prev_slot  = offer_slot;
     prev_free  = free_count;
+    prev_later = later_inflight;
   endtask
 
   task automatic run_cycle();
@@ -526,6 +564,31 @@ module lnd_maint_walk_tb
     $display("walk: %s, %0d sets in %0d cycles, %0d slots, %0d later visits, %0d write-backs",
              scen.name, SetsPerSlice, cycle - 1 - start_cycle, slots_taken - slots_before,
              later_taken - later_before, walk_writebacks - writebacks_before);
+    if (scen.rated) begin
+      report_rate(walk_writebacks - writebacks_before, cycle - 1 - start_cycle);
+    end
+  endtask
+
+  // Write-back rate of a walk against what the eviction buffer model can retire. An
+  // entry allocated at S2 is live from the next cycle, retires hold cycles later and can
+  // be allocated again in the cycle after that.
+  task automatic report_rate(int writebacks, int cycles);
+    real rate;
+    real buffer_rate;
+    rate = real'(writebacks) / real'(cycles);
+    buffer_rate = real'(NumEvict) / real'(scen.latency_max + 2);
+    $display(
+        "walk: %s, write-back rate %0.3f lines per cycle, buffer limit %0.3f at a %0d-cycle hold",
+        scen.name, rate, buffer_rate, scen.latency_max);
+    if (SetsPerSlice >= RateSets && QueueDepth >= RateDepth) begin
+      check(rate >= RateShare * buffer_rate, $sformatf(
+            "%s: write-back rate %0.3f below %0.2f of the buffer limit %0.3f",
+            scen.name,
+            rate,
+            RateShare,
+            buffer_rate
+            ));
+    end
   endtask
 
   // Reset in mid-walk, then nothing may move until the next start
@@ -569,45 +632,23 @@ module lnd_maint_walk_tb
     check(free_entries() == NumEvict, "eviction buffer model never drained");
   endtask
 
-  initial begin
-    int seed;
+  // The usual walks, a reset in mid-walk among them
+  task automatic run_rounds();
     scenario_t idle_clean;
     scenario_t idle_dirty;
     scenario_t busy;
     scenario_t full_buffer;
     scenario_t tail;
     scenario_t stalls;
+    scenario_t flush;
 
-    passed = 0;
-    failed = 0;
-    walks_done = 0;
-    slots_taken = 0;
-    later_taken = 0;
-    walk_writebacks = 0;
-    other_allocs = 0;
-    max_queue = 0;
-    cycle = 0;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
-    $display("walk: %0d sets, queue of %0d, seed %0d", SetsPerSlice, QueueDepth, seed);
-
-    idle_clean = '{"idle_clean", 0, 100, 0, 0, 0, 0, 20, 60, 1'b0, 1'b1};
-    idle_dirty = '{"idle_dirty", 3, 100, 0, 0, 0, 0, 20, 90, 1'b0, 1'b0};
-    busy = '{"busy", 4, 50, 20, 5, 5, 10, 40, 250, 1'b0, 1'b0};
-    full_buffer = '{"full_buffer", 4, 80, 60, 10, 5, 5, 100, 400, 1'b0, 1'b0};
-    tail = '{"tail", 1, 60, 0, 0, 0, 0, 100, 200, 1'b1, 1'b0};
-    stalls = '{"stalls", 2, 25, 10, 5, 10, 20, 30, 150, 1'b0, 1'b0};
-
-    clear_models();
-    drive_idle();
-    cmd   = '0;
-    rst_n = 1'b0;
-    repeat (ResetLength) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    scen  = idle_clean;
+    idle_clean = '{"idle_clean", 0, 0, 100, 0, 0, 0, 0, 20, 60, 1'b0, 1'b1, 1'b0};
+    idle_dirty = '{"idle_dirty", 3, 0, 100, 0, 0, 0, 0, 20, 90, 1'b0, 1'b0, 1'b0};
+    busy = '{"busy", 4, 0, 50, 20, 5, 5, 10, 40, 250, 1'b0, 1'b0, 1'b0};
+    full_buffer = '{"full_buffer", 4, 0, 80, 60, 10, 5, 5, 100, 400, 1'b0, 1'b0, 1'b0};
+    tail = '{"tail", 1, 0, 60, 0, 0, 0, 0, 100, 200, 1'b1, 1'b0, 1'b0};
+    stalls = '{"stalls", 2, 0, 25, 10, 5, 10, 20, 30, 150, 1'b0, 1'b0, 1'b0};
+    flush = '{"flush", 16, 4, 70, 10, 5, 5, 5, 20, 200, 1'b0, 1'b0, 1'b0};
 
     for (int round = 0; round < Rounds; round++) begin
       drain_buffer();
@@ -619,6 +660,7 @@ module lnd_maint_walk_tb
       gap($urandom_range(20));
       run_walk(tail, 0);
       run_walk(stalls, 0);
+      run_walk(flush, 0);
 
       // Reset in mid-walk, then a whole walk
       run_walk(busy, $urandom_range(SetsPerSlice, 5));
@@ -629,10 +671,72 @@ module lnd_maint_walk_tb
       end
     end
 
-    check(walks_done == Rounds * 7, "walks missing");
+    check(walks_done == Rounds * 8, "walks missing");
     check(later_taken > 0 && walk_writebacks > 0 && other_allocs > 0, "too little traffic");
+  endtask
+
+  // Flushes of many dirty lines per set with an idle pipeline and a 60-cycle hold
+  task automatic run_rate();
+    scenario_t rate_all;
+    scenario_t rate_half;
+
+    rate_all  = '{"rate_all", 16, 16, 100, 0, 0, 0, 0, 60, 60, 1'b0, 1'b0, 1'b1};
+    rate_half = '{"rate_half", 8, 8, 100, 0, 0, 0, 0, 60, 60, 1'b0, 1'b0, 1'b1};
+
+    drain_buffer();
+    run_walk(rate_all, 0);
+    drain_buffer();
+    run_walk(rate_half, 0);
+
+    check(walks_done == 2, "walks missing");
+    check(walk_writebacks == SetsPerSlice * (NumWays + NumWays / 2), "write-backs missing");
+  endtask
+
+  initial begin
+    int seed;
+    string test;
+
+    passed = 0;
+    failed = 0;
+    walks_done = 0;
+    slots_taken = 0;
+    later_taken = 0;
+    walk_writebacks = 0;
+    other_allocs = 0;
+    max_queue = 0;
+    max_later = 0;
+    cycle = 0;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "rounds";
+    end
+    void'($urandom(seed));
+    $display("walk: %0d sets, queue of %0d, seed %0d, test %s", SetsPerSlice, QueueDepth, seed,
+             test);
+
+    clear_models();
+    drive_idle();
+    cmd   = '0;
+    rst_n = 1'b0;
+    repeat (ResetLength) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    scen  = '{"idle", 0, 0, 100, 0, 0, 0, 0, 20, 60, 1'b0, 1'b0, 1'b0};
+
+    if (test == "rate") begin
+      run_rate();
+    end else begin
+      check(test == "rounds", $sformatf("unknown test %s", test));
+      run_rounds();
+    end
+
     $display("walk: %0d walks, %0d slots, %0d later visits, %0d write-backs, queue peak %0d of %0d",
              walks_done, slots_taken, later_taken, walk_writebacks, max_queue, QueueDepth);
+    $display("walk: at most %0d later visits in flight", max_later);
+    check(max_later == ((QueueDepth < MaxLater) ? QueueDepth : MaxLater),
+          "later visits in flight never reached their limit");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "walk: FAIL");

@@ -11,6 +11,7 @@ module lnd_maint
     input  maint_cmd_t                  ctrl_maint_cmd,
     input  logic                        ctrl_maint_reclaim_valid,
     input  part_masks_t                 ctrl_maint_reclaim_ways,
+    input  part_masks_t                 ctrl_maint_masks,
     output logic                        maint_ctrl_busy,
     output logic                        maint_ctrl_done,
     output logic                        maint_ctrl_reclaim_done,
@@ -40,6 +41,9 @@ module lnd_maint
   // Queued reclaim, merged over commits
   logic                         reclaim_pending_q;
   part_masks_t                  reclaim_ways_q;
+  part_masks_t                  reclaim_left;
+  part_masks_t                  reclaim_ways_next;
+  logic                         reclaim_live;
   logic                         reclaim_err_q;
   maint_cmd_t                   reclaim_cmd;
 
@@ -64,10 +68,17 @@ module lnd_maint
   // command never meets another one queued.
   assign cmd_accept = ctrl_maint_cmd_valid && !cmd_pending_q;
 
+  // Drop the queued ways that their partition has back in its active mask
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      reclaim_left[part] = reclaim_ways_q[part] & ~ctrl_maint_masks[part];
+    end
+  end
+  assign reclaim_live = reclaim_pending_q && (reclaim_left != '0);
+
   // Start a queued reclaim ahead of a queued command
-  assign start_reclaim = (state_q == MaintIdle) && ctrl_clear_done && reclaim_pending_q;
-  assign start_cmd = (state_q == MaintIdle) && ctrl_clear_done && !reclaim_pending_q
-      && cmd_pending_q;
+  assign start_reclaim = (state_q == MaintIdle) && ctrl_clear_done && reclaim_live;
+  assign start_cmd = (state_q == MaintIdle) && ctrl_clear_done && !reclaim_live && cmd_pending_q;
 
   // Queue the command
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,18 +106,21 @@ module lnd_maint
     end
   end
 
-  // Merge reclaims until their walk starts. A reclaim of the start cycle
-  // goes into the next walk.
+  // Merge reclaims until their walk starts. The ways of a new reclaim are
+  // not masked, because the active masks of its cycle are still the old
+  // ones. A reclaim of the start cycle goes into the next walk.
+  assign reclaim_ways_next = part_masks_t'((start_reclaim ? '0 : reclaim_left)
+      | (ctrl_maint_reclaim_valid ? ctrl_maint_reclaim_ways : '0));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reclaim_pending_q <= 1'b0;
       reclaim_ways_q    <= '0;
       reclaim_err_q     <= 1'b0;
-    end else if (ctrl_maint_reclaim_valid || start_reclaim || reclaim_pending_q) begin
-      reclaim_pending_q <= ctrl_maint_reclaim_valid || (reclaim_pending_q && !start_reclaim);
-      reclaim_ways_q    <= part_masks_t'((start_reclaim ? '0 : reclaim_ways_q)
-          | (ctrl_maint_reclaim_valid ? ctrl_maint_reclaim_ways : '0));
-      reclaim_err_q <= (reclaim_pending_q && !start_reclaim && reclaim_err_q) || wb_err_any;
+    end else if (ctrl_maint_reclaim_valid || reclaim_pending_q) begin
+      reclaim_pending_q <= (reclaim_ways_next != '0);
+      reclaim_ways_q    <= reclaim_ways_next;
+      reclaim_err_q     <= (reclaim_live && !start_reclaim && reclaim_err_q) || wb_err_any;
     end
   end
 
@@ -118,7 +132,7 @@ module lnd_maint
           part: '0,
           lo: '0,
           hi: '0,
-          reclaim_ways: reclaim_ways_q
+          reclaim_ways: reclaim_left
       };
 
   // Start all four walkers with the command held for the walk

@@ -30,6 +30,9 @@ module lnd_maint_walk
   localparam set_idx_t LastSet = set_idx_t'(SetsPerSlice - 1);
   localparam int ReserveWidth = $clog2(QueueDepth + 1);
   localparam logic [ReserveWidth-1:0] ReserveLimit = ReserveWidth'(QueueDepth);
+  localparam int MaxLater = 3;
+  localparam int LaterWidth = $clog2(MaxLater + 1);
+  localparam logic [LaterWidth-1:0] LaterLimit = LaterWidth'(MaxLater);
 
   typedef logic [NumEvict-1:0] evict_vec_t;
 
@@ -63,10 +66,11 @@ module lnd_maint_walk
   logic                           rsp_dirty;
   logic                           rsp_clean;
 
-  // Later visit in flight
-  logic                           later_busy_q;
-  set_idx_t                       later_set_q;
-  logic                           later_rsp;
+  // Later visits in flight
+  logic                           offer_later;
+  logic                           later_s1_q;
+  logic                           later_s2_q;
+  logic        [  LaterWidth-1:0] later_count;
 
   // Sets with dirty ways left
   walk_rsp_t                      queue_head;
@@ -90,12 +94,18 @@ module lnd_maint_walk
   assign rsp_in = tag_walk_rsp_valid && (state_q == WalkRun);
   assign rsp_dirty = rsp_in && (tag_walk_rsp.dirty_left != '0);
   assign rsp_clean = rsp_in && (tag_walk_rsp.dirty_left == '0);
-  assign later_rsp = rsp_in && later_busy_q && (tag_walk_rsp.set == later_set_q);
 
-  // Choose the next offer, a later visit first
+  // Count later visits in the offer, at S1 and at S2. One whose result
+  // arrives in this cycle no longer counts.
+  assign offer_later = offer_valid_q && offer_slot_q.again;
+  assign later_count = LaterWidth'(offer_later) + LaterWidth'(later_s1_q) + LaterWidth'(later_s2_q);
+
+  // Choose the next offer, a later visit first. Each later visit in flight
+  // may still take a free entry at its S2, so another one is loaded only
+  // while more entries are free than that.
   assign offer_free = !offer_valid_q || tag_walk_take_s0;
-  assign later_ok = (state_q == WalkRun) && !queue_empty && (!later_busy_q || later_rsp)
-      && (evict_walk_free_count != '0);
+  assign later_ok = (state_q == WalkRun) && !queue_empty && (later_count < LaterLimit)
+      && (evict_walk_free_count > EvictCountWidth'(later_count));
   assign first_ok = (state_q == WalkRun) && !cursor_done_q && (reserved_q < ReserveLimit);
   assign load_later = offer_free && later_ok;
   assign load_first = walk_start || (offer_free && !later_ok && first_ok);
@@ -137,16 +147,14 @@ module lnd_maint_walk
     end
   end
 
-  // Track the later visit in flight
+  // Track later visits through S1 and S2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      later_busy_q <= 1'b0;
-      later_set_q  <= '0;
-    end else if (load_later || later_rsp) begin
-      later_busy_q <= load_later;
-      if (load_later) begin
-        later_set_q <= queue_head.set;
-      end
+      later_s1_q <= 1'b0;
+      later_s2_q <= 1'b0;
+    end else begin
+      later_s1_q <= tag_walk_take_s0 && offer_later;
+      later_s2_q <= later_s1_q;
     end
   end
 
