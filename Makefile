@@ -68,7 +68,7 @@ clean:
 	rm -rf $(BUILD)
 
 # Mutants whose units pass their own tests; these are deliberate test bugs
-MUTANT_UNITS ?= evict,data_array,xbar,part_ctrl,port,tag_pipe,mshr
+MUTANT_UNITS ?= evict,data_array,xbar,part_ctrl,port,tag_pipe,mshr,maint,maint_walk,stash,part_count
 
 mutants:
 	python3 dv/mutants/run.py --units $(MUTANT_UNITS)

@@ -89,7 +89,7 @@ def main():
     args = parser.parse_args()
 
     rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [HEADER]
-    next_id = len(rows)
+    next_id = 1 + max((int(r.split("\t")[0][1:]) for r in rows[1:]), default=0)
     taken = {(r.split("\t")[2], r.split("\t")[5]) for r in rows[1:]}
     for spec in args.unit:
         name, count, test, files = spec.split(":")
