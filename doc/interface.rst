@@ -410,9 +410,13 @@ A command is done when every slice has walked all its sets and every
 write-back that was in that slice's eviction buffer at the end of its walk
 has received its B response, whatever started the write-back. Then
 ``STATUS.MAINT_BUSY`` clears and ``IRQ_STATUS.MAINT_DONE`` is set. At that
-point every line of the scope that was dirty when the command was accepted is
-in DRAM, unless a write made it dirty again after the walk passed its set,
-and a line invalidated by the command reads from DRAM. If any write-back of
+point DRAM holds, for every line of the scope that was dirty when the
+command was accepted, the data the line had then or newer data. The line can
+be dirty again at done if a write reached it after the walk passed its set,
+and a line invalidated by the command reads from DRAM. The walk of a slice
+ends in the cycle its walker learns that its last set has no dirty line of
+the scope left, and a write-back whose B arrives in that cycle counts as
+having received it. If any write-back of
 the block got a BRESP other than OKAY between the acceptance of the command
 and its done, ``IRQ_STATUS.MAINT_ERR`` is set in the same cycle as
 ``MAINT_DONE``, because a line of the scope may then be in neither the cache

@@ -1,13 +1,15 @@
 Protocol models
 ===============
 
-The ordering and replay rules of a slice are checked with two small Murphi
-models. Both models describe one set of one
+The ordering and replay rules of a slice are checked with three small Murphi
+models. Each model describes one set of one
 slice, in which every request meets every other. The message model treats each
 tag pipeline slot as one atomic step and checks the protocol between the pipeline,
 the MSHRs, the eviction buffer and DRAM. The pipeline model steps S0, S1 and S2
 cycle by cycle and checks that the same-set gap, the registered state forward and
-the hazard checks keep the protocol of the message model.
+the hazard checks keep the protocol of the message model. The walk model adds the
+walk slot of a maintenance command or reclaim to the pipeline model and checks
+that a command writes back every dirty line of its scope and finishes.
 
 The models are in ``dv/murphi``. They are checked with Rumur, which turns a model
 into a C program that explores every reachable state.
@@ -27,6 +29,12 @@ of them the script also builds a copy with that constant set to ``false`` and
 requires the verifier to report the expected violation, and it prints the trace
 of rules that leads there. A run therefore fails if the full model finds an error
 or if a copy without a fix no longer finds its counterexample.
+
+A run can also set other constants of a model. The walk model is run twice in
+this way, once for the partition commands and once for the range commands and
+the reclaim, to keep each run short. The walk model has cover points as well, one
+for each case it is meant to reach, and its verifier fails if one of them is
+never reached.
 
 The environment variables ``MODEL_ONLY`` (a shell pattern on the run names, such
 as ``pipe*``), ``MODEL_THREADS`` (0 uses every core) and ``MODEL_BUILD_DIR``
@@ -69,12 +77,48 @@ queue and squash of its younger slot, the install-issued rejection, MSHR re-arm,
 and eviction retirement between S1 and S2. Sources are arbitrated in the plan's
 priority (install, replay, walk, port queues in round robin). The walk issues one
 slot that cleans and invalidates one valid way, and it is rejected while no
-eviction entry is free.
+eviction entry is free. The walk model replaces this walk with the walk slot of
+the interface specification.
+
+Walk model
+----------
+
+``lnd_walk.m`` keeps the clock, the stalls and bypasses, the MSHRs with replay and
+re-arm, and the eviction table of ``lnd_pipe.m``. The set has two ways and two
+lines (X and Y), and there are two ports, two MSHRs and two eviction entries.
+Partition P allocates in way 0 and is the partition walked, partition Q owns way
+1, and a third partition has an empty mask. The ports send two requests in all,
+each a read or partial write of P or a partial write of the empty-mask partition,
+which goes around the cache into the eviction buffer.
+
+The command is accepted in the start state. At that point older write-backs of X
+and Y fill the eviction buffer until their B responses arrive. Way 0 holds
+nothing, X dirty, or X dirty and still reserved by the MSHR that installed it,
+with a read of port 1 left to replay. That replay waits because port 1 has not
+taken an earlier response. Way 1 holds nothing, or Y dirty for P (a way P lost)
+or for Q. The commands are clean and invalidate of P, clean and invalidate of a
+range that holds X only, and a reclaim of the lines P owns in way 1.
+``make model`` runs the two partition commands as ``walk_part`` and the other
+three as ``walk_range``.
+
+The walker sends a first visit to the set. The result of a walk slot reaches the
+walker one cycle after S2, and while it lists dirty ways left, the walker sends a
+later visit for those ways once an eviction entry is free. Walk slots come after
+installs and replays. When a port queue could issue in the same cycle, the model
+lets the arbiter pick either, which covers the share of one slot in four and any
+other share. When a result lists no dirty way, the walker notes every eviction
+entry live in that cycle and is done when all of them have retired.
+
+An observer beside the model notes the lines dirty in the scope at acceptance
+and their data, the cycle the walk passes the set (S2 of the first visit), the
+ways installed and the lines written after that cycle, and the lines the walk
+cleaned, invalidated or wrote back.
 
 Properties
 ----------
 
-Both models check the same properties.
+All three models check the properties below. The walk model adds those of the
+second table.
 
 .. list-table::
    :header-rows: 1
@@ -94,9 +138,9 @@ Both models check the same properties.
        applied oldest first.
    * - Order
      - The requests of one port pass S2 in issue order (asserted in the pipeline
-       model, and true by construction in the message model), so writes from one
-       port to one line apply in issue order and a read sees every earlier write of
-       its port. A read never observes a change to its line that a younger read of
+       and walk models, and true by construction in the message model), so writes
+       from one port to one line apply in issue order and a read sees every earlier
+       write of its port. A read never observes a change to its line that a younger read of
        the same port and ID, already answered, did not observe.
    * - Progress
      - No reachable state has requests outstanding and nothing left to do. The
@@ -105,18 +149,58 @@ Both models check the same properties.
        are requests and walks, because each re-arm needs the line to be dropped by a
        consume-once read, a walk or a victim choice (a larger count is reported as a
        livelock).
-       The pipeline model also requires that a hit at the head of a port queue is
-       never held at S0 by MSHR or eviction occupancy.
+       The pipeline and walk models also require that a hit at the head of a port
+       queue is never held at S0 by MSHR or eviction occupancy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Property
+     - Check in the walk model
+   * - Write-back order
+     - A new eviction entry holds the latest write of each byte group it
+       carries, and DRAM never takes an older version of a group than the one it
+       holds. Entries of one line send AW oldest first, as in the message model.
+   * - Scope
+     - A walk slot changes only valid ways that match its command.
+   * - Cache at done
+     - No valid way of the scope is dirty unless its line was installed or
+       written after the walk passed the set. After an invalidate, no valid way
+       of the scope holds a line installed before the pass.
+   * - DRAM at done
+     - Every line dirty in the scope at acceptance has in DRAM its data of that
+       moment or newer data. Every line that the walk cleaned, invalidated or
+       wrote back has its latest write in DRAM. Both hold unless the line was
+       written after the pass. DRAM here means DRAM itself, without the eviction
+       buffer.
+   * - Progress
+     - No reachable state is stuck, and from every reachable state the walk can
+       still reach done (a Rumur liveness property). The re-arm bound of the
+       pipeline model applies.
+   * - Cover points
+     - The run fails unless each of these cases is reached. A first visit writes
+       back a way, leaves a dirty way, or meets an installed reserved dirty way. A
+       later visit writes back a way, leaves a dirty way, finds a listed way
+       changed, or writes back a line installed after the pass. A miss evicts a
+       line dirty at acceptance before the pass, a miss copies from a write-back,
+       a write hits after the pass, and a replay misses after the walk and
+       re-arms. The walker waits for write-backs at its end. Done comes with a line
+       of the scope dirtied after the pass, and with a line dirty at acceptance
+       that a write made dirty again before the pass.
 
 Results
 -------
 
-The figures below were measured with ``dv/murphi/run.sh``, the script behind
-``make model``, on an 8-core machine shared with other jobs (load average 40 to
-60), with both models running at the same time. The times are therefore upper
-bounds. Every copy with a rule switched off found its counterexample within 20
-seconds. If a run takes longer than five minutes on your machine, set
-``TOTAL_REQS`` to 3 in both models, which cuts each state space more than tenfold.
+The figures below were measured with ``make model`` and two verifier threads
+(``MODEL_THREADS=2``), one run after another, on an 8-core machine shared with
+other jobs at a load average of 25 to 35. The times are therefore upper bounds,
+and with every core the runs are faster. Every copy with a rule switched off
+found its counterexample within 90 seconds, and the whole script took about 25
+minutes. If a run takes longer than five minutes on your machine, set
+``TOTAL_REQS`` to 3 in the message and pipeline models, which cuts each state
+space more than tenfold, and give the walk model fewer commands per run
+(``FIRST_CMD`` and ``LAST_CMD``).
 
 .. list-table::
    :header-rows: 1
@@ -131,14 +215,25 @@ seconds. If a run takes longer than five minutes on your machine, set
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 4 requests,
        1 walk
      - 1,132,334
-     - 285 s
+     - 143 s
      - No error
    * - Pipeline
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 4 requests,
        1 walk, response queue depth 1
      - 5,237,257
-     - 257 s
+     - 172 s
      - No error
+   * - Walk (``walk_part``)
+     - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 2 requests,
+       9 start states for each of clean and invalidate of a partition
+     - 3,868,617
+     - 176 s
+     - No error, every cover point reached
+   * - Walk (``walk_range``)
+     - The same, for clean and invalidate of a range and for a reclaim
+     - 3,978,229
+     - 176 s
+     - No error, every cover point reached
 
 Rules for the specification
 ---------------------------
@@ -188,16 +283,17 @@ Replay phase
 Reserved way
   An allocating miss reserves its victim way, and the way stays reserved through
   the install until the MSHR has served its last target. A reserved way is never
-  chosen as a victim and is skipped by the walk, but a valid reserved way hits. A
-  miss that finds no victim in its mask is rejected and retried after the next
-  wake-up, which comes when such an MSHR serves its last target.
+  chosen as a victim, but a valid reserved way hits, and the walk handles it like
+  any other valid way (see Walk slot below). A miss that finds no victim in its
+  mask is rejected and retried after the next wake-up, which comes when such an
+  MSHR serves its last target.
 
 Re-arm
-  A replay can still miss, because a consume-once target dropped the line. The
-  MSHR is then re-armed into its own reserved way with a new fetch (a copy from the
-  youngest full eviction entry of the line, or DRAM), and its remaining targets are
-  kept in order. A line therefore never has two MSHRs, and a re-arm never needs a
-  victim or an eviction entry.
+  A replay can still miss, because a consume-once target or an invalidating walk
+  dropped the line. The MSHR is then re-armed into its own reserved way with a new
+  fetch (a copy from the youngest full eviction entry of the line, or DRAM), and its
+  remaining targets are kept in order. A line therefore never has two MSHRs, and a
+  re-arm never needs a victim or an eviction entry.
 
 Same-set gap and forward
   S0 issues no slot to the set of the slot in S1. S1 takes the state entry from the
@@ -228,6 +324,42 @@ Wake-up
   or an eviction entry retired). If a wake-up happened after the rejected slot
   issued, the queue issues again at once instead of sleeping.
 
+Walk slot
+  A way matches when it is valid and in the scope of the command. The first visit
+  applies the command to every matching clean way, and an invalidate clears the
+  valid bit but leaves the reserved bit set. It writes back the lowest matching
+  dirty way if an eviction entry is free at S2, and then cleans that way, or clears
+  its valid and dirty bits for an invalidate. The other matching dirty ways are left
+  as they are and returned in the slot's result. A reserved way whose fill is not
+  installed is not valid, so the walk skips it. An installed reserved way is
+  handled like any other, and after an invalidate the next replay of its MSHR
+  misses and re-arms the MSHR into the same way.
+
+Later visits
+  A later visit takes only the ways listed in the last result. It writes a way back
+  only if the way is still dirty and still matches, because a miss can have
+  evicted the line and reserved the way, or filled it with another line, in
+  between. The dirty check covers the valid check, since an invalid way is never
+  dirty. Checking valid instead of dirty is also safe for data (a copy of the walk
+  model changed that way, run by hand for all five commands, finds no error), but
+  then a later visit writes back clean lines and an invalidate drops clean lines
+  installed after the pass.
+
+Walk done
+  The walk of a set ends in the cycle the walker takes a result with no dirty way
+  left. Done then waits for every eviction entry live in that cycle, whatever
+  started it, because a port miss can evict a dirty line of the scope before the
+  walk reaches its set. An entry that retires in that same cycle has had its B and
+  is not waited for.
+
+Lines the walk affects
+  A later visit can write back a line that was installed or written after the walk
+  passed the set, if the line sits in a way that the first visit left dirty, and an
+  invalidate then removes it. A line dirty at acceptance can also be dirty at done
+  with no write after the pass. This happens when a miss evicted it and a write
+  merged into the MSHR of its next fill, which was not installed when the walk
+  passed. DRAM then holds the data the line had at acceptance.
+
 What the models leave out
 -------------------------
 
@@ -241,9 +373,9 @@ following, which the slice and top-level tests must cover.
 * Masks of more than one way. The only masks offered are one way and empty.
 * Full-line writes that allocate, and stash writes that allocate without a fill.
   Full writes appear only as non-allocating writes, and only in the message model.
-* The maintenance walk of a whole set. Both models walk one unreserved way with
-  one slot and do not note dirty ways across slots, and the walk's share of one
-  slot in four is not modelled.
+* The walk slot in the message and pipeline models. They walk one unreserved way
+  with one slot and do not note dirty ways across slots. The walk model checks
+  the walk slot itself.
 * Fill and write-back errors, ECC, epoch commits, prefill and the counters.
 * RRIP itself. The victim is any eligible way, with invalid ways first, which
   covers every RRIP choice.
@@ -255,6 +387,25 @@ following, which the slice and top-level tests must cover.
   A cycle of replays that are rejected forever would not be reported there.
 * Four requests in all, at most two per port, one read ID per port, three targets
   per MSHR and one response credit per port.
+
+The walk model is cut down further. It leaves out the following.
+
+* The walk of more than one set or slice. The walker's set counter, commands
+  that wait for one another, and reclaims merged from several commits are not
+  modelled.
+* Acceptance of a command in any state other than the start state, which has
+  the eviction buffer full and at most two dirty lines. Later states reach an
+  empty buffer and other contents, but no command is accepted there.
+* More than two requests, and every request other than reads and partial writes.
+  Consume-once reads, full-line and stash writes and non-allocating reads are
+  left out, and partition Q sends nothing. Lines of Q therefore come only from the
+  start state, and no request of P allocates in the way P lost.
+* The timing of the write-back data. The model takes it at S2, so the read of the
+  way at S3 and its arrival in the eviction buffer are not modelled.
+* Fairness between the walk and port misses. A later visit and a port miss
+  compete for each eviction entry that frees, and a walk that always loses is not
+  reported, because the model's requests are finite.
+* Write-back errors and ``MAINT_ERR``, ECC, prefill and the counters.
 
 Counterexamples and directed tests
 ----------------------------------
@@ -370,6 +521,89 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
      - Slice test ``wake_window_sweep``. An empty-mask read of Y and a write of Y right behind it from the
        same port, with memory latency swept so the fill lands on every cycle of the
        write's S0 to S2. The write must be acknowledged within 200 cycles.
+   * - Write-back before invalidate (walk)
+     - Y is dirty in way 1 for P, a way P lost, and the eviction buffer is full. An
+       invalidate of P visits the set and drops Y without writing it back, so DRAM
+       and the eviction buffer hold only older data of Y.
+     - Top test ``top_maint_flush``. An invalidate of a partition whose dirty lines
+       sit in its own ways and in ways it lost, once with write-back B responses
+       prompt and once with the memory model holding them so that the eviction
+       buffer is full when the walk reaches the set. After done the DRAM image must
+       equal the reference for every line of the scope, and no line of the scope
+       may hit. Slice test ``walk_scope`` covers one set with the eviction buffer
+       full, for every kind of command.
+   * - Dirty ways left (walk)
+     - X in way 0 and Y in way 1 are dirty lines of P, and the eviction buffer is
+       full at the first visit of a clean of P. The result lists both ways, the
+       walker ignores it, and it is done after the two older B responses with X
+       and Y still dirty.
+     - Top test ``top_maint_flush``, clean, with the eviction buffer held full at
+       the first visit. After done every line of the scope must be clean (an
+       invalidate that follows writes nothing back) and DRAM must hold it. Slice
+       test ``walk_scope`` requires each dirty line of the scope to be written
+       back exactly once.
+   * - Recheck of dirty (walk)
+     - X is dirty in way 0 and the eviction buffer is full, so the first visit of a
+       clean of P leaves way 0. Port 0 writes Y in P, whose miss evicts X and
+       reserves way 0, and then writes part of X with an empty mask. A later visit
+       that does not recheck writes way 0 back, with the tag still naming X and the
+       data array still holding the evicted bytes. Its entry follows the newer
+       write of X, so DRAM would end with the older data.
+     - Top test ``top_maint_evict_race``. Dirty lines of the scope with the
+       eviction buffer held full at the first visit, a miss that evicts one of
+       them before the later visit, and a write of the evicted line around the
+       cache or into its next fill. After done DRAM must hold the write. No slice
+       test covers this case yet.
+   * - Recheck of the scope (walk)
+     - X is dirty in way 0 and the eviction buffer is full, so the first visit of a
+       clean of a range that holds X leaves way 0. Port 0 writes Y in P, whose miss
+       evicts X and installs Y dirty in way 0. A later visit that does not recheck
+       the scope writes Y back, and an invalidate would remove it, although Y lies
+       outside the range.
+     - Top test ``top_maint_evict_race`` with a range command, where the evicting
+       miss brings in a line outside the range and writes it. The memory side
+       must see no write-back of that line before the test evicts it, and after an
+       invalidate the line must still hit.
+   * - Installed reserved way (walk)
+     - X is installed dirty in way 0, and its MSHR still has a read of port 1 to
+       replay, which waits because port 1 has not taken an earlier response. A
+       clean of P skips the reserved way and is done with X dirty.
+     - Top test ``top_maint_install_gap``. A read miss of X with a write of X merged
+       into its MSHR and a second read target whose port holds RREADY low, and a
+       clean of the partition started between the install and the replay. After
+       done DRAM must hold the write, and the held read must return it. Slice
+       test ``walk_rearm`` builds the same state and walks it with an
+       invalidate.
+   * - Reservation kept (walk)
+     - The same start state with an invalidate of P. The walk writes X back and
+       clears the reserved bit together with the valid bit, so way 0 is free while
+       the MSHR still has a read to replay.
+     - Top test ``top_maint_install_gap`` with an invalidate, and slice test
+       ``walk_rearm``. The held read must be answered with the written data after
+       its MSHR re-arms, and the checker assertion that a reserved way has exactly
+       one MSHR must hold.
+   * - Every live write-back at done (walk)
+     - X is dirty in way 0 for P. Port 0 reads Y in P before the walk reaches the
+       set, and its miss evicts X into the entry the first older B freed. The first
+       visit finds nothing to do, and a walker that waits only for its own
+       write-backs is done before X's write-back has its B.
+     - Top test ``top_maint_evict_race``. A clean of a partition while misses of
+       another line in the same set evict its dirty lines, with the memory model
+       holding those B responses for 100 cycles. Done must not rise before the
+       last of them, and DRAM must then hold every line of the scope. The walker
+       testbench (``maint_walk_16`` and the other ``maint_walk`` tests) evicts
+       dirty lines in other slots and checks that done waits for every entry
+       live at the last result.
+   * - Retirement at the end of the walk (walk)
+     - Y is dirty for Q, outside the scope of a clean of P, so the first visit
+       finds nothing to do. The B of Y's older write-back arrives in the cycle the
+       walker takes the result. A walker that notes the live entries from the
+       registered state and misses that retirement waits forever.
+     - The walker testbench (``maint_walk_16`` and the other ``maint_walk``
+       tests) retires entries in random cycles, among them the cycle of the last
+       result, and requires done within a few cycles of the last retirement it
+       waits for. A slice or top test that sweeps a B over the cycles around the
+       walk's last result would cover it at the ports.
 
 ``make model`` prints the trace of every counterexample it finds and keeps the
 full trace, with every state, in the run's log in ``build/murphi``. Because the

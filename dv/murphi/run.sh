@@ -19,11 +19,13 @@ fi
 mkdir -p "$out" || exit 1
 
 # Build and run one model. A switch set to false must produce the expected error.
+# Further arguments NAME=VALUE set constants of the model for this run.
 run() {
   name=$1
   model=$2
   switch=$3
   expect=$4
+  shift 4
   case $name in
     $only) ;;
     *) return ;;
@@ -39,6 +41,18 @@ run() {
     fi
     sed "s/^  $switch : true;/  $switch : false;/" "$here/$model.m" > "$out/$name.m"
   fi
+
+  # set constants for this run
+  for setting in "$@"; do
+    const=${setting%%=*}
+    value=${setting#*=}
+    if ! grep -q "^  $const : [^;]*;" "$out/$name.m"; then
+      echo "FAIL $name: constant $const not in $model.m"
+      failed=$((failed + 1))
+      return
+    fi
+    sed -i "s/^  $const : [^;]*;/  $const : $value;/" "$out/$name.m"
+  done
 
   printf '%-34s ' "$name"
   if ! rumur --quiet --deadlock-detection stuck --threads "$threads" \
@@ -62,19 +76,21 @@ run() {
   states=${states:-?}
 
   if [ "$expect" = "-" ]; then
+    # the verifier also fails on a cover point that is never reached
     if [ $status -eq 0 ] && grep -a -q 'No error found' "$out/$name.log"; then
       echo "PASS  $states states, ${secs} s"
       passed=$((passed + 1))
     else
       echo "FAIL  $states states, ${secs} s"
       grep -a -A2 'error trace for' "$out/$name.log" | sed -n 3p
+      grep -a 'cover ".*" not hit' "$out/$name.log"
       failed=$((failed + 1))
     fi
   else
     if [ $status -ne 0 ] && grep -a -q "$expect" "$out/$name.log"; then
       echo "PASS  counterexample found, $states states, ${secs} s"
       passed=$((passed + 1))
-      grep -a -E '^Rule ' "$out/$name.log" | sed -e 's/^Rule /    /' -e 's/ fired\.$//'
+      grep -a -E '^(Rule|Startstate) ' "$out/$name.log" | sed -e 's/^Rule //' -e 's/^/    /' -e 's/ fired\.$//'
       grep -a -A2 'error trace for' "$out/$name.log" | sed -n 3p \
         | sed -e 's/^[[:space:]]*/    -> /' -e 's/[^ ]*[.]m:[0-9.-]*: //'
     else
@@ -87,10 +103,16 @@ run() {
 # Violation classes; with several threads the first trace found can differ
 ownership='one MSHR per line\|one line per way\|reserved way has exactly one MSHR\|fetching MSHR holds an empty way'
 data='latest ordered write\|holds the latest write\|clean line matches memory\|uncached line is in the line buffer or in memory'
+walk='of the scope left at done\|of the scope still cached after\|of the scope not in DRAM at done\|not the latest in DRAM at done'
+order='older than the latest write of its line\|out of order'
+scope='outside its scope'
 
-# Full models
+# Full models; the walk model runs once for partition commands, once for range
+# commands and the reclaim
 run msg lnd_msg - -
 run pipe lnd_pipe - -
+run walk_part lnd_walk - - FIRST_CMD=0 LAST_CMD=1
+run walk_range lnd_walk - - FIRST_CMD=2 LAST_CMD=4
 
 # Each rule switched off
 run msg_no_victim_guard lnd_msg FIX_VICTIM_GUARD "livelock"
@@ -106,6 +128,14 @@ run pipe_no_victim_guard lnd_pipe FIX_VICTIM_GUARD "livelock"
 run pipe_no_replay_block lnd_pipe FIX_REPLAY_BLOCK "same-ID reads observe a write in reverse"
 run pipe_no_late_reserve lnd_pipe FIX_LATE_RESERVE "hit held back"
 run pipe_no_wake_window lnd_pipe FIX_WAKE_WINDOW "deadlock"
+run walk_no_writeback lnd_walk FIX_WALK_WRITEBACK "$data" FIRST_CMD=0 LAST_CMD=1
+run walk_no_left lnd_walk FIX_WALK_LEFT "$walk" FIRST_CMD=0 LAST_CMD=1
+run walk_no_recheck_dirty lnd_walk FIX_RECHECK_DIRTY "$order\\|$data" FIRST_CMD=0 LAST_CMD=1
+run walk_no_recheck_match lnd_walk FIX_RECHECK_MATCH "$scope" FIRST_CMD=2 LAST_CMD=3
+run walk_no_reserved lnd_walk FIX_WALK_RESERVED "$walk" FIRST_CMD=0 LAST_CMD=1
+run walk_no_keep_resv lnd_walk FIX_WALK_KEEP_RESV "$ownership" FIRST_CMD=0 LAST_CMD=1
+run walk_no_drain_all lnd_walk FIX_DRAIN_ALL "$walk" FIRST_CMD=0 LAST_CMD=1
+run walk_no_drain_retire lnd_walk FIX_DRAIN_RETIRE "deadlock\\|walk completes" FIRST_CMD=0 LAST_CMD=1
 
 echo "$passed passed, $failed failed"
 if [ $failed -ne 0 ]; then
