@@ -289,8 +289,9 @@ module lnd_mshr
     end
   end
 
-  // Claim the credit of a port whose read replay waits, so that the port's own queued reads
-  // cannot take each returned beat first and starve the replay
+  // Claim the credit of a port whose read replay waits for it, so that the port's own queued
+  // reads cannot take each returned beat first and starve the replay. The claim ends when the
+  // credit is there, and the replay then wins the slot by its priority.
   always_comb begin
     credit_wait_d = '0;
     for (int i = 0; i < NumMshrs; i++) begin
@@ -298,6 +299,7 @@ module lnd_mshr
         credit_wait_d = credit_wait_d | entry_head_credit[i];
       end
     end
+    credit_wait_d = credit_wait_d & ~tag_mshr_credit_ok;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
