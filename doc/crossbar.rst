@@ -21,23 +21,26 @@ whole line request is then written into the queue in one cycle.
 Ready counts queue entries and write data slots, not flits. An entry is
 reserved when the last flit of a request is taken and freed when the slice
 commits it, so a request in the link register already holds its entry and no
-flit can be lost. A write also reserves a data slot in the same way. For a
-read flit, ready for a slice is high exactly while fewer than ``InQueueDepth``
-entries are reserved. For a write flit it also needs fewer than
-``WriteDataDepth`` data slots reserved, so a read is taken while every data
-slot of its queue is held. Both counts come from counter registers, and ready
-depends only on them and on the write bit of the flit on offer, which the port
-drives from its link register. It does not depend on the port's valid in the
-same cycle.
+flit can be lost. A write also reserves, in the same way, one data slot for
+each 32-byte half it writes. For a read flit, ready for a slice is high
+exactly while fewer than ``InQueueDepth`` entries are reserved. For a write
+flit, each half named in ``hdr.halves`` must also have fewer than
+``WriteDataDepth`` slots reserved, so a read is taken while every data slot
+of its queue is held. The counts come from counter registers, and ready
+depends only on them and on the write bit and halves of the flit on offer,
+which the port drives from its link register. It does not depend on the
+port's valid in the same cycle.
 
 Input queues
 ------------
 
 Each slice has one input queue per port, 16 entries deep by default
 (``InQueueDepth``, any depth of one or more). A queue keeps the header of
-every request in its entry and the write data and strobes of each write in a
-separate data store of ``WriteDataDepth`` slots (4 by default, any depth of
-one or more). A read holds no data slot. A queue has three pointers.
+every request in its entry and the write data and strobes in two data stores,
+one for each 32-byte half, of ``WriteDataDepth`` slots each (4 by default,
+any depth of one or more). A write holds one slot in the store of each half
+it writes, so a single-beat write of 32 bytes takes one slot. A read holds
+none. A queue has three pointers.
 
 .. list-table::
    :header-rows: 1
@@ -65,29 +68,33 @@ presented in the cycle it arrives, so an unloaded request does not pay for the
 queue. It is written into the queue in the same cycle, whether or not it is
 issued.
 
-The data store has its own write, issue and commit pointers, which move only
-for writes. Its write pointer steps when a write arrives, its commit pointer
-when a write is committed, and its issue pointer names the slot of the first
-write at or after the issue pointer. The issue pointer steps when a write is
-issued and goes back to the commit pointer on a rewind. A flag for each entry
-records whether it is a write, so that a commit knows whether it frees a slot.
+Each data store has its own write, issue and commit pointers, which move only
+for the writes of its half. Its write pointer steps when such a write
+arrives, its commit pointer when one is committed, and its issue pointer
+names the slot of the first such write at or after the issue pointer. The
+issue pointer steps when such a write is issued and goes back to the commit
+pointer on a rewind. Two flags for each entry record the halves it writes, so
+that a commit knows which slots it frees.
 
-The headers are held in a two-port RAM of ``InQueueDepth`` × 65 bits and the
-write data in one of ``WriteDataDepth`` × 576 bits. Both RAMs always read the
-entry after the issue pointer, or the oldest entry on a rewind, and a register
-holds the entry on show until it is issued. The data RAM reads the slot of the
-next write, which is used only if the entry read is a write. The source of
-the next entry (the arriving request, the copy of the last pushed request, the
-RAMs or the held register) is chosen a cycle ahead, so that only the valid
-waits for the link and an issue never reaches a RAM address in its own cycle.
-The RAMs return old data when the entry read is written in the same cycle, so
-the queue then takes the request from the copy of the last pushed request
-that the port's link keeps. A header and its data slot are written in the same
-cycle, so this one case covers both. A presented read carries zero data and
-strobes.
+The headers are held in a two-port RAM of ``InQueueDepth`` × 65 bits and each
+half of the write data in one of ``WriteDataDepth`` × 288 bits (256 data bits
+and 32 strobes). All three RAMs always read the entry after the issue
+pointer, or the oldest entry on a rewind, and a register holds the entry on
+show until it is issued. Each data RAM reads the slot of the next write of
+its half, which is used only if the entry read writes that half. The source
+of the next entry (the arriving request, the copy of the last pushed request,
+the RAMs or the held register) is chosen a cycle ahead, so that only the
+valid waits for the link and an issue never reaches a RAM address in its own
+cycle. The RAMs return old data when the entry read is written in the same
+cycle, so the queue then takes the request from the copy of the last pushed
+request that the port's link keeps. A header and its data slots are written
+in the same cycle, so this one case covers all three. A presented request
+carries zero data and strobes in every half it does not write, and a read in
+both.
 
-At the default depths both stores are small enough for the RAM wrapper to
-build them from registers. The sixteen queues hold these bits:
+At the default depths every store is small enough for the RAM wrapper to
+build it from registers, and the input queues use no RAM macro. The sixteen
+queues hold these bits:
 
 .. list-table::
    :header-rows: 1
@@ -95,19 +102,20 @@ build them from registers. The sixteen queues hold these bits:
    * - Store
      - Per queue
      - All 16 queues
-     - Built from
    * - Headers, 16 × 65 bits
      - 1,040
      - 16,640
-     - registers
-   * - Write data and strobes, 4 × 576 bits
+   * - Write data and strobes, 2 × 4 × 288 bits
      - 2,304
      - 36,864
-     - registers
+   * - Halves written, 16 × 2 bits
+     - 32
+     - 512
 
-With 16 slots of write data the line lookup rate of the throughput test is the
-same as with 16 whole-line entries. With 4 slots it stays above the target of
-3.6 (see the README for the measured rate).
+The depths were chosen with the throughput test, which measures line lookups
+with uniform random single-beat hits, half of them whole-granule writes. With
+two slots of each half the rate falls to the target of 3.6, and with four it
+stays clear of it (see Measured results in the README).
 
 Response queues
 ---------------

@@ -119,11 +119,16 @@ line request of its own.
    * - FIXED
      - One per beat
 
-A read line request names the 32-byte halves that its beats touch in
-``hdr.halves``. A write line request names the halves that hold at least one
-strobe, and a line whose beats carry no strobe at all is not sent. Strobes
-outside the byte lanes of a beat are ignored. ``hdr.partial`` is set when
-some 64-bit granule of the line has some but not all of its strobes set.
+The read splitter keeps, next to its walk position, the number of beats from
+that position to the end of the line. It is worked out from the start address
+when a burst is taken and set to a whole line of beats when the walk moves to
+the next line, so the beats of a line request and the end of the burst follow
+from one compare at the take. A read line request names the 32-byte halves
+that its beats touch in ``hdr.halves``. A write line request names the halves
+that hold at least one strobe, and a line whose beats carry no strobe at all
+is not sent. Strobes outside the byte lanes of a beat are ignored.
+``hdr.partial`` is set when some 64-bit granule of the line has some but not
+all of its strobes set.
 
 Write data is gathered per line. W beats are taken only for the burst at the
 head of the write splitter, so W data offered before its AW waits for it. A
@@ -157,19 +162,31 @@ half records that the half is in and whether it came with ``slverr``.
 
 The R beat sequencer starts an entry when it is the oldest of its ID and the
 half of its first beat is in or arriving on the response link. Among the
-entries whose first half is already in the RAM, one is picked round robin a
-cycle ahead and held until it starts, which keeps the 64-way choice off the
-RAM read port. A line whose first half arrives while no pick is held starts
-from the response link. The sequencer then sends the entry's beats one per
-cycle, each as soon as its half is in, and does not start another entry
-until the last one. When R is not held back, a line whose first half is
-already in the RAM is sent in the cycle after the last beat of the line
-before it. Beats of different IDs therefore interleave only at line
-boundaries, and one burst's lines leave in order. A beat whose half is in the
-RAM is read from it and reaches the R buffer one cycle later. A beat whose
-half arrives in the same cycle goes from the response link straight into the
-R buffer, so an unloaded read does not wait for a RAM read. Every beat is
-written into the RAM as well.
+entries whose first half is already in the RAM, one is picked a cycle ahead
+and held until it starts, which keeps the 64-way choice off the RAM read port.
+A flag for each entry is set when the half of its first beat arrives, and the
+entry held is kept as a one-hot vector, so every entry's readiness is a few
+flops. The pick is made in two levels, round robin among the 16 entries of
+each of four groups and round robin over the groups. A line whose first half
+arrives while no pick is held starts from the response link. The sequencer
+then sends the entry's beats one per cycle, each as soon as its half is in,
+and does not start another entry until the last one. When R is not held back,
+a line whose first half is already in the RAM is sent in the cycle after the
+last beat of the line before it. Beats of different IDs therefore interleave
+only at line boundaries, and one burst's lines leave in order. A beat whose
+half is in the RAM is read from it and reaches the R buffer one cycle later. A
+beat whose half arrives in the same cycle goes from the response link straight
+into the R buffer, so an unloaded read does not wait for a RAM read. Every
+beat is written into the RAM as well.
+
+A few choices keep the late arrival of a beat on the response link off wide
+logic. Each entry notes at allocation whether its line is one beat, so the
+release of a line that starts and ends in one cycle reads a flop. Whether each
+entry would start on each half is formed from flops before the arriving index
+selects it. The R buffer writes the slots after its held beats in every cycle,
+and its count alone tells which slots hold beats. In the order lists a
+leaving entry only drops its valid bit, and the flags it leaves behind are
+read only together with that bit.
 
 Each R beat carries the whole 32-byte half that its address falls in, so
 every byte lane that AXI4 assigns to the beat holds its byte. ``s_axi_rresp``
@@ -185,10 +202,14 @@ Write responses
 Each write burst has a tracker that counts its line requests and their acks.
 Acks are registered on entry, and up to four arrive per cycle. A burst is
 ready for its B when its last W beat has been taken, every line request it
-made has its ack and it is the oldest burst of its ID. Bursts of one ID are
-linked in AW order, so their B follow that order. ``s_axi_bresp`` is SLVERR
-if any ack of the burst had ``slverr``. A burst whose lines carry no strobe
-makes no line request and gets an OKAY B in its turn.
+made has its ack and it is the oldest burst of its ID. A ready burst stays
+ready until its B, so one of them is picked round robin a cycle ahead and held
+until it is loaded into the B register. This adds one cycle between the last
+ack of a burst and its B, and with B not held back one burst still leaves each
+cycle. Bursts of one ID are linked in AW order, so their B follow that order.
+``s_axi_bresp`` is SLVERR if any ack of the burst had ``slverr``. A burst
+whose lines carry no strobe makes no line request and gets an OKAY B in its
+turn.
 
 Latency
 -------
@@ -209,11 +230,31 @@ an idle port and an immediate responder:
      - 1
      - 1 (R register)
 
-Synthesis of ``lnd_port`` alone at the ASAP7 slow corner (RVT cells, SS
-libraries), with the ROB RAM kept as a black box and 500 ps of input and
-output delay at the ports, met the 2,604 ps clock. Synthesized for speed
-instead, the estimate came to a period of 992 ps. This is an
-estimate of the layout by synthesis, not a routed result.
+Synthesis of ``lnd_port`` alone (``make synth SYNTH_TOP=lnd_port
+SYNTH_PARAMS=``, constraints in ``syn/lnd_port.sdc``) at the ASAP7 slow
+corner, with the ROB RAM kept as a black box and a fifth of the period of
+input and output delay at the ports, gave these worst setup slacks at 2,604
+ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths ending in
+     - Ideal clocks, unbuffered nets
+   * - Read splitter
+     - +508 ps
+   * - Write trackers (the worst, from ``ctrl_port_enable`` to a new
+       tracker's order link)
+     - +236 ps
+   * - ROB pick
+     - +851 ps
+   * - ROB order lists and R buffer
+     - +332 ps
+   * - Link register
+     - +523 ps
+
+By the estimate of the layout the port meets the clock with 190 ps to spare.
+This is an estimate by synthesis, not a routed result.
 
 Reset
 -----
@@ -237,6 +278,9 @@ asserts:
   of a write back to back;
 * that an ROB entry or tracker is never allocated twice or freed while free,
   and that responses and acks name a live entry;
+* that the ROB entry held for the next start is live, the oldest of its ID
+  and has its first half in, and that the burst held for the next B is live,
+  the oldest of its ID, done and fully acked, and is the one released;
 * that the R buffer never overflows or underflows;
 * that every line request of one burst carries the same mask;
 * that ``s_axi_rlast`` comes on exactly the last beat of each burst, per ID
@@ -290,6 +334,11 @@ BRESP), and that nothing is left over at the end.
    * - Phase 3
      - No backpressure and no responder delay, with ``ctrl_port_enable``
        dropped for 40 cycles in mid-traffic
+   * - Drain rates
+     - R and B held back while 64 one-beat reads and 32 one-line writes, each
+       of its own ID, fill the ROB and the trackers and are answered. Once R
+       and B open, the 64 lines must leave in 64 consecutive cycles and the 32
+       B in 32 consecutive cycles
    * - Back to back
      - A 64-beat read of one line, then a one-beat read of another ID issued
        0 to 7 cycles after its first R beat. The short line must leave in the

@@ -57,11 +57,20 @@ module lnd_port_chk (
     input logic                                                rob_release_valid,
     input lnd_port_pkg::rob_idx_t                              rob_release_idx,
     input logic                     [                     1:0] rob_out_count,
+    input logic                     [ lnd_pkg::RobEntries-1:0] rob_head,
+    input logic                     [ lnd_pkg::RobEntries-1:0] rob_first_in,
+    input logic                                                rob_pick_valid,
+    input lnd_port_pkg::rob_idx_t                              rob_pick_idx,
     input logic                                                track_alloc_valid,
     input lnd_port_pkg::track_idx_t                            track_alloc_idx,
     input logic                     [lnd_pkg::WriteBursts-1:0] track_valid,
     input logic                                                track_release_valid,
     input lnd_port_pkg::track_idx_t                            track_release_idx,
+    input logic                     [lnd_pkg::WriteBursts-1:0] track_head,
+    input logic                     [lnd_pkg::WriteBursts-1:0] track_done,
+    input logic                     [lnd_pkg::WriteBursts-1:0] track_busy,
+    input logic                                                track_pick_valid,
+    input lnd_port_pkg::track_idx_t                            track_pick_idx,
     input logic                                                link_read_first_q,
     input logic                                                link_free,
     input logic                                                read_candidate,
@@ -211,6 +220,12 @@ module lnd_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n) r_handshake |-> rob_out_count != 2'd0)
   else $error("port: R output buffer underflow");
 
+  // The line held for the next start stays the oldest of its ID with its first half in
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_pick_valid |->
+      rob_valid[rob_pick_idx] && rob_head[rob_pick_idx] && rob_first_in[rob_pick_idx])
+  else $error("port: ROB entry held for its start is not ready to start");
+
   // Write trackers
   assert property (@(posedge clk) disable iff (!rst_n)
       track_alloc_valid |-> !track_valid[track_alloc_idx])
@@ -218,6 +233,13 @@ module lnd_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       track_release_valid |-> track_valid[track_release_idx])
   else $error("port: write tracker released while free");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_pick_valid |-> track_valid[track_pick_idx] && track_head[track_pick_idx] &&
+      track_done[track_pick_idx] && !track_busy[track_pick_idx])
+  else $error("port: burst held for its B is not ready for it");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_release_valid |-> track_pick_valid && track_release_idx == track_pick_idx)
+  else $error("port: B released for a burst that was not held for it");
   for (genvar s = 0; s < NumSlices; s++) begin : g_wack
     assert property (@(posedge clk) disable iff (!rst_n)
         xbar_port_wack_valid[s] |-> track_valid[track_idx_t'(xbar_port_wack[s].tag)])

@@ -18,25 +18,34 @@ bind lnd_xbar lnd_xbar_chk #(
 );
 
 bind lnd_xbar_in_queue lnd_xbar_in_queue_chk #(
-    .Depth(Depth)
+    .Depth    (Depth),
+    .DataDepth(DataDepth)
 ) u_lnd_xbar_in_queue_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .link_queue_reserve   (link_queue_reserve),
-    .queue_link_space     (queue_link_space),
-    .link_queue_push      (link_queue_push),
-    .xbar_slice_req_valid (xbar_slice_req_valid),
-    .xbar_slice_req       (xbar_slice_req),
-    .slice_xbar_req_issue (slice_xbar_req_issue),
-    .slice_xbar_req_commit(slice_xbar_req_commit),
-    .slice_xbar_req_rewind(slice_xbar_req_rewind),
-    .write_phase          (write_ptr_q.phase),
-    .write_idx            (write_ptr_q.idx),
-    .issue_phase          (issue_ptr_q.phase),
-    .issue_idx            (issue_ptr_q.idx),
-    .commit_phase         (commit_ptr_q.phase),
-    .commit_idx           (commit_ptr_q.idx),
-    .reserved             (reserved_q)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .link_queue_reserve       (link_queue_reserve),
+    .queue_link_space         (queue_link_space),
+    .link_queue_push          (link_queue_push),
+    .xbar_slice_req_valid     (xbar_slice_req_valid),
+    .xbar_slice_req           (xbar_slice_req),
+    .slice_xbar_req_issue     (slice_xbar_req_issue),
+    .slice_xbar_req_commit    (slice_xbar_req_commit),
+    .slice_xbar_req_rewind    (slice_xbar_req_rewind),
+    .write_phase              (write_ptr_q.phase),
+    .write_idx                (write_ptr_q.idx),
+    .issue_phase              (issue_ptr_q.phase),
+    .issue_idx                (issue_ptr_q.idx),
+    .commit_phase             (commit_ptr_q.phase),
+    .commit_idx               (commit_ptr_q.idx),
+    .reserved                 (reserved_q),
+    .link_queue_reserve_halves(link_queue_reserve_halves),
+    .queue_link_data_space    (queue_link_data_space),
+    .push_halves              (push_halves),
+    .entry_halves             (entry_halves_q),
+    .data_write_ptr           (data_write_ptr_q),
+    .data_issue_ptr           (data_issue_ptr_q),
+    .data_commit_ptr          (data_commit_ptr_q),
+    .data_reserved            (data_reserved_q)
 );
 
 bind lnd_xbar_rsp_queue lnd_xbar_rsp_queue_chk #(

@@ -23,6 +23,10 @@ module lnd_xbar_chk
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     logic transfer;
+    logic [BeatsPerLine-1:0] data_need;
+    logic [BeatsPerLine-1:0] data_need_q;
+    logic [NumSlices-1:0] ready_q;
+    logic [NumSlices-1:0] reserve_q;
     logic partial_q;
     slice_idx_t partial_slice_q;
     req_hdr_t partial_hdr_q;
@@ -53,15 +57,38 @@ module lnd_xbar_chk
             && port_xbar_req_flit[port].hdr == partial_hdr_q)
     else $error("lnd_xbar: flits of a write from port %0d are not consecutive", port);
 
-    // Ready falls only after the link reserved the last free entry
+    // Ready for a flit that needs the same data slots falls only after the link reserved the
+    // last free entry, or the last free slot of a half that a write needs. The previous cycle
+    // is kept in registers of its own rather than sampled with $past.
+    assign data_need = port_xbar_req_flit[port].hdr.write ? port_xbar_req_flit[port].hdr.halves :
+        '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        data_need_q <= '0;
+        ready_q <= '0;
+        reserve_q <= '0;
+      end else begin
+        data_need_q <= data_need;
+        ready_q <= xbar_port_req_ready[port];
+        for (int slice = 0; slice < NumSlices; slice++) begin
+          reserve_q[slice] <= transfer && port_xbar_req_flit[port].last &&
+              port_xbar_req_slice[port] == slice_idx_t'(slice);
+        end
+      end
+    end
+
     for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(
-          xbar_port_req_ready[port][slice]
-      ) |-> $past(
-          transfer && port_xbar_req_slice[port] == slice_idx_t'(slice)
-                    && port_xbar_req_flit[port].last
-      ))
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ready_q[slice] && !xbar_port_req_ready[port][slice] && data_need == data_need_q
+          |-> reserve_q[slice])
       else $error("lnd_xbar: ready of port %0d to slice %0d fell without a request", port, slice);
+
+      // Reads never wait for data slots
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ready_q[slice] && !reserve_q[slice] && !port_xbar_req_flit[port].hdr.write
+          |-> xbar_port_req_ready[port][slice])
+      else $error("lnd_xbar: read ready of port %0d to slice %0d fell", port, slice);
 
       // Write acks pass through one register
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -33,11 +33,13 @@ module tb_port;
     longint lines[$];
     longint first_r_cycle;
     longint last_r_cycle;
+    longint b_cycle;
 
     function new();
       tag = -1;
       first_r_cycle = -1;
       last_r_cycle = -1;
+      b_cycle = -1;
     endfunction
   endclass
 
@@ -769,6 +771,7 @@ module tb_port;
               "B for write %0d before its last W beat", t.num));
         check(s_axi_bresp == (t.expect_error ? RespSlvErr : RespOkay), $sformatf(
               "write %0d BRESP %0d, expected %0d", t.num, s_axi_bresp, t.expect_error ? 2 : 0));
+        t.b_cycle = cycle;
         unlock_lines(t);
         writes_out--;
         writes_done++;
@@ -1093,6 +1096,103 @@ module tb_port;
     return 1'b1;
   endfunction
 
+  // Single-line INCR write of whole beats for a directed step
+  function automatic Txn directed_write(int num, logic [7:0] id, logic [39:0] addr);
+    Txn t;
+    t = new;
+    t.write = 1'b1;
+    t.num = num;
+    t.id = id;
+    t.addr = addr;
+    t.len = 8'd1;
+    t.size = 3'd5;
+    t.burst = BurstIncr;
+    t.user = 5'd0;
+    t.lock = 1'b0;
+    t.wdata = new[2];
+    t.wstrb = new[2];
+    for (int i = 0; i < 2; i++) begin
+      for (int k = 0; k < 8; k++) t.wdata[i][k*32+:32] = $urandom;
+      t.wstrb[i] = '1;
+    end
+    collect_lines(t);
+    return t;
+  endfunction
+
+  // Every write line request acknowledged and its ack handed to the port
+  function automatic bit writes_answered();
+    if (directed_wr_q.size() != 0 || aw_cur != null || w_q.size() != 0 || exp_wr_segs.size() != 0)
+      return 1'b0;
+    for (int s = 0; s < NumSlices; s++) begin
+      if (slice_q[s].size() != 0 || ack_q[s].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // With R and B held back, a full ROB of one-beat lines and all write trackers wait with their
+  // data and acks in. Once R and B open, the lines must leave one per cycle whatever entries
+  // hold them, and the bursts get one B per cycle, because both choices are made a cycle ahead.
+  task automatic drain_rates();
+    Txn reads[$];
+    Txn writes[$];
+    longint start;
+    longint r_first;
+    longint r_last;
+    longint b_first;
+    longint b_last;
+    r_ready_pct = 0;
+    b_ready_pct = 0;
+    req_ready_pct = 100;
+    max_delay = 0;
+    for (int n = 0; n < RobEntries; n++) begin
+      reads.push_back(directed_read(820000 + n, 8'(n), window_base[3] + 40'(n * 64), 8'd0, 3'd5));
+      directed_rd_q.push_back(reads[n]);
+    end
+    for (int n = 0; n < WriteBursts; n++) begin
+      writes.push_back(directed_write(830000 + n, 8'(128 + n), window_base[1] + 40'(n * 64)));
+      directed_wr_q.push_back(writes[n]);
+    end
+    start = cycle;
+    while (!(reads_answered() && writes_answered()) && cycle - start < longint'(StallLimit)) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    check($countones(dut.rob_valid) + int'(dut.rob_out_count) == RobEntries && $countones(
+          dut.track_valid) + int'(s_axi_bvalid) == WriteBursts, $sformatf(
+          "drain rates: %0d ROB entries, %0d R beats, %0d trackers and %0d B held before R and B open",
+          $countones(
+              dut.rob_valid
+          ),
+          dut.rob_out_count,
+          $countones(
+              dut.track_valid
+          ),
+          s_axi_bvalid
+          ));
+    r_ready_pct = 100;
+    b_ready_pct = 100;
+    drain("drain rates");
+    r_first = reads[0].first_r_cycle;
+    r_last  = r_first;
+    foreach (reads[n]) begin
+      if (reads[n].first_r_cycle < r_first) r_first = reads[n].first_r_cycle;
+      if (reads[n].first_r_cycle > r_last) r_last = reads[n].first_r_cycle;
+    end
+    b_first = writes[0].b_cycle;
+    b_last  = b_first;
+    foreach (writes[n]) begin
+      if (writes[n].b_cycle < b_first) b_first = writes[n].b_cycle;
+      if (writes[n].b_cycle > b_last) b_last = writes[n].b_cycle;
+    end
+    $display("[%0d] drain rates: %0d lines on R in cycles %0d to %0d, %0d B in cycles %0d to %0d",
+             cycle, RobEntries, r_first, r_last, WriteBursts, b_first, b_last);
+    check(r_first >= 0 && r_last - r_first == longint'(RobEntries - 1), $sformatf(
+          "drain rates: %0d waiting lines took %0d cycles on R", RobEntries, r_last - r_first + 1));
+    check(b_first >= 0 && b_last - b_first == longint'(WriteBursts - 1), $sformatf(
+          "drain rates: %0d waiting bursts took %0d cycles on B", WriteBursts, b_last - b_first + 1
+          ));
+  endtask
+
   // A line whose data waits in the ROB while another line is on R must follow that line's last
   // beat in the next cycle when R is not held back. The long line is 64 one-byte beats, so the
   // short line of another ID is answered well before the long one ends; the delay moves its
@@ -1209,6 +1309,9 @@ module tb_port;
     req_ready_pct = 100;
     max_delay = 0;
     run_traffic("phase 3", 0, TxnsPerPhase, 1'b0);
+
+    // Full ROB and trackers drain at one line and one B per cycle
+    drain_rates();
 
     // Lines waiting in the ROB follow the line on R without a gap
     for (int delay = 0; delay < 8; delay++) begin

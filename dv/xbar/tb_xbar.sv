@@ -4,6 +4,7 @@ module tb_xbar;
   import lnd_pkg::*;
 
   parameter int InQueueDepth = 4;
+  parameter int WriteDataDepth = 2;
   parameter int RspQueueDepth = 3;
   parameter int Cycles = 40000;
 
@@ -32,8 +33,9 @@ module tb_xbar;
   wack_t [NumSlices-1:0][NumPorts-1:0] slice_xbar_wack;
 
   lnd_xbar #(
-      .InQueueDepth (InQueueDepth),
-      .RspQueueDepth(RspQueueDepth)
+      .InQueueDepth  (InQueueDepth),
+      .WriteDataDepth(WriteDataDepth),
+      .RspQueueDepth (RspQueueDepth)
   ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -75,6 +77,17 @@ module tb_xbar;
   slice_idx_t port_slice[NumPorts];
   line_req_t port_line[NumPorts];
 
+  // Space of each queue at the start of a cycle: an entry, and a data slot of each half
+  bit entry_space[NumPorts][NumSlices];
+  bit half_space[NumPorts][NumSlices][BeatsPerLine];
+
+  // Directed traffic: a fixed kind and slice for the next requests of a port, or -1 for random
+  int force_write[NumPorts];
+  int force_halves[NumPorts];
+  int force_slice[NumPorts];
+  bit port_quiet[NumPorts];
+  bit slice_stall[NumSlices];
+
   int passed;
   int failed;
   int cycle;
@@ -90,6 +103,8 @@ module tb_xbar;
   int wacks;
   int epoch_pushes;
   int epoch_delivered;
+  int reads_past_full_data;
+  int writes_held_for_data;
 
   // Stimulus rates in percent, changed by phase
   int rate_port;
@@ -134,19 +149,23 @@ module tb_xbar;
     req_flit_t flit;
     logic [BeatsPerLine-1:0] halves;
     int count;
-    hdr.write = chance(50);
+    hdr.write = (force_write[port] < 0) ? chance(50) : (force_write[port] != 0);
     hdr.line_addr = line_addr_t'({$urandom, $urandom});
     hdr.tag = req_tag_t'($urandom);
     do begin
       halves = BeatsPerLine'($urandom);
     end while (halves == '0);
+    if (force_halves[port] > 0) begin
+      halves = BeatsPerLine'(force_halves[port]);
+    end
     hdr.halves = halves;
     hdr.mask = way_mask_t'($urandom);
     hdr.part = part_id_t'($urandom);
     hdr.stash = chance(20);
     hdr.consume_once = chance(20);
     hdr.partial = chance(20);
-    port_slice[port] = slice_idx_t'($urandom);
+    port_slice[port] = (force_slice[port] < 0) ? slice_idx_t'($urandom) :
+        slice_idx_t'(force_slice[port]);
     port_line[port].hdr = hdr;
     port_line[port].data = '0;
     port_line[port].strb = '0;
@@ -168,6 +187,80 @@ module tb_xbar;
     port_flits[port][count-1].last = 1'b1;
     if (count > 1) begin
       two_flit_writes++;
+    end
+  endtask
+
+  // Writes held in a queue that own a data slot of one half
+  function automatic int writes_held(int slice, int port, int half);
+    int count;
+    count = 0;
+    for (int entry = 0; entry < req_expected[slice][port].size(); entry++) begin
+      if (req_expected[slice][port][entry].hdr.write &&
+          req_expected[slice][port][entry].hdr.halves[half]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Note the space of each queue at the start of a cycle
+  task automatic sample_ready();
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int slice = 0; slice < NumSlices; slice++) begin
+        entry_space[port][slice] = req_expected[slice][port].size() < InQueueDepth;
+        for (int half = 0; half < BeatsPerLine; half++) begin
+          half_space[port][slice][half] = writes_held(slice, port, half) < WriteDataDepth;
+        end
+      end
+    end
+  endtask
+
+  // A read needs an entry, a write also a data slot for each half it writes
+  function automatic bit takes(int port, int slice, req_hdr_t hdr);
+    bit ok;
+    ok = entry_space[port][slice];
+    for (int half = 0; half < BeatsPerLine; half++) begin
+      if (hdr.write && hdr.halves[half] && !half_space[port][slice][half]) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  // A queue whose data slots would refuse a write of both halves
+  function automatic bit data_full(int port, int slice);
+    bit full;
+    full = 1'b0;
+    for (int half = 0; half < BeatsPerLine; half++) begin
+      if (!half_space[port][slice][half]) begin
+        full = 1'b1;
+      end
+    end
+    return full;
+  endfunction
+
+  // Compare the readies with the flits on the link
+  task automatic check_ready(string when);
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int slice = 0; slice < NumSlices; slice++) begin
+        automatic req_hdr_t hdr = port_xbar_req_flit[port].hdr;
+        check(xbar_port_req_ready[port][slice] === takes(port, slice, hdr), $sformatf(
+              "%s: ready of port %0d to slice %0d for a %s of halves %b is %b with %0d requests, %0d and %0d writes of each half held",
+              when,
+              port,
+              slice,
+              hdr.write ? "write" : "read",
+              hdr.halves,
+              xbar_port_req_ready[port][slice],
+              req_expected[slice][port].size(),
+              writes_held(
+                  slice, port, 0
+              ),
+              writes_held(
+                  slice, port, 1
+              )
+              ));
+      end
     end
   endtask
 
@@ -208,17 +301,12 @@ module tb_xbar;
 
   // Check the outputs of this cycle against the reference
   task automatic check_outputs();
+    sample_ready();
+    check_ready("before the flits change");
     for (int slice = 0; slice < NumSlices; slice++) begin
       for (int port = 0; port < NumPorts; port++) begin
         automatic int waiting = req_expected[slice][port].size();
         automatic int issued = req_issued[slice][port];
-        check(xbar_port_req_ready[port][slice] === (waiting < InQueueDepth), $sformatf(
-              "ready of port %0d to slice %0d is %b with %0d requests held",
-              port,
-              slice,
-              xbar_port_req_ready[port][slice],
-              waiting
-              ));
         check(xbar_slice_req_valid[slice][port] === (issued < waiting), $sformatf(
               "request valid of slice %0d port %0d is %b with %0d held and %0d issued",
               slice,
@@ -268,9 +356,13 @@ module tb_xbar;
       for (int port = 0; port < NumPorts; port++) begin
         automatic int waiting = req_expected[slice][port].size();
         automatic int issued = req_issued[slice][port];
-        automatic bit issue = (issued < waiting) && chance(rate_issue);
-        automatic bit commit = (issued > 0) && chance(rate_commit);
-        automatic bit rewind = !commit && (issued > 0) && !draining && chance(rate_rewind);
+        automatic bit issue = (issued < waiting) && !slice_stall[slice] && chance(rate_issue);
+        automatic bit commit = (issued > 0) && !slice_stall[slice] && chance(rate_commit);
+        automatic
+        bit
+        rewind = !commit && (issued > 0) && !draining && !slice_stall[slice] && chance(
+            rate_rewind
+        );
         if (issue && !rewind && req_sent_cycle[slice][port][issued] == cycle - 1) begin
           bypass_issues++;
         end
@@ -297,18 +389,28 @@ module tb_xbar;
       end
     end
 
-    // Ports offer flits; a write's flits are consecutive
+    // Ports offer flits; a write's flits are consecutive. Readiness is the one sampled
+    // before this cycle's commits, as the queues count them in registers.
     for (int port = 0; port < NumPorts; port++) begin
-      if (port_flits[port].size() == 0 && !draining && (first_after_reset || chance(
+      if (port_flits[port].size() == 0 && !draining && !port_quiet[port] &&
+          (first_after_reset || chance(
               rate_port
           ))) begin
         make_request(port);
       end
       if (port_flits[port].size() != 0 && (first_after_reset || !chance(rate_gap))) begin
+        automatic int slice = int'(port_slice[port]);
+        automatic bit write = port_flits[port][0].hdr.write;
         port_xbar_req_valid[port] = 1'b1;
         port_xbar_req_slice[port] = port_slice[port];
         port_xbar_req_flit[port]  = port_flits[port][0];
-        if (xbar_port_req_ready[port][port_slice[port]]) begin
+        if (!write && entry_space[port][slice] && data_full(port, slice)) begin
+          reads_past_full_data++;
+        end
+        if (write && entry_space[port][slice] && !takes(port, slice, port_flits[port][0].hdr)) begin
+          writes_held_for_data++;
+        end
+        if (takes(port, slice, port_flits[port][0].hdr)) begin
           void'(port_flits[port].pop_front());
           if (port_flits[port].size() == 0) begin
             req_expected[port_slice[port]][port].push_back(port_line[port]);
@@ -353,6 +455,9 @@ module tb_xbar;
         end
       end
     end
+
+    // The readies follow the kind of the flit now offered
+    #1 check_ready("with the new flits");
 
     // Each port takes one beat in round-robin order over the slices
     for (int port = 0; port < NumPorts; port++) begin
@@ -410,6 +515,150 @@ module tb_xbar;
     endcase
   endtask
 
+  // One cycle of checks and stimulus
+  task automatic step_cycle();
+    check_outputs();
+    drive_cycle(1'b0);
+    @(negedge clk);
+    cycle++;
+  endtask
+
+  // Send requests of one kind from one port to one stalled slice until its queue holds a
+  // number of requests and of writes of each half, and count the flits refused meanwhile.
+  // Only this port sends, so every refusal is its own.
+  task automatic fill_queue(int port, int slice, bit write, int halves, int target_total,
+                            int target_writes[BeatsPerLine], output int refused);
+    int start;
+    int full_before;
+    bit done;
+    start = cycle;
+    full_before = full_cycles;
+    force_write[port] = write;
+    force_halves[port] = halves;
+    port_quiet[port] = 1'b0;
+    while (cycle - start < 200) begin
+      done = port_flits[port].size() == 0 && req_expected[slice][port].size() >= target_total;
+      for (int half = 0; half < BeatsPerLine; half++) begin
+        if (writes_held(slice, port, half) < target_writes[half]) begin
+          done = 1'b0;
+        end
+      end
+      if (done) begin
+        break;
+      end
+      step_cycle();
+    end
+    port_quiet[port] = 1'b1;
+    refused = full_cycles - full_before;
+  endtask
+
+  // Let the stalled slice issue and commit everything
+  task automatic release_slice(int slice);
+    int start;
+    start = cycle;
+    slice_stall[slice] = 1'b0;
+    while (cycle - start < 400) begin
+      step_cycle();
+    end
+  endtask
+
+  // Offer one write of some halves for a few cycles and withdraw it if still refused; the link
+  // does not require an offered flit to stay
+  task automatic offer_write(int port, int halves);
+    force_write[port]  = 1;
+    force_halves[port] = halves;
+    port_quiet[port]   = 1'b0;
+    step_cycle();
+    port_quiet[port] = 1'b1;
+    repeat (5) begin
+      step_cycle();
+    end
+    port_flits[port].delete();
+  endtask
+
+  // Reads hold no data slot and pass while every data slot of their queue is held, and a write
+  // of one half holds a slot of that half only
+  task automatic data_split_test();
+    int port;
+    int slice;
+    int refused;
+    int reads_room;
+    int slots;
+    int held_before;
+    int none[BeatsPerLine];
+    int full[BeatsPerLine];
+    int low_full[BeatsPerLine];
+    port = 1;
+    slice = 2;
+    slots = (WriteDataDepth < InQueueDepth) ? WriteDataDepth : InQueueDepth;
+    reads_room = InQueueDepth - slots;
+    none = '{default: 0};
+    full = '{default: slots};
+    low_full = '{slots, 0};
+    $display("tb_xbar: data slots of port %0d in slice %0d, %0d entries and %0d slots a half",
+             port, slice, InQueueDepth, WriteDataDepth);
+    draining = 1'b0;
+    rate_port = 100;
+    rate_gap = 0;
+    rate_issue = 100;
+    rate_commit = 100;
+    rate_rewind = 0;
+    rate_rsp = 0;
+    for (int other = 0; other < NumPorts; other++) begin
+      port_quiet[other]  = 1'b1;
+      force_slice[other] = slice;
+    end
+    slice_stall[slice] = 1'b1;
+
+    // Reads first, then every data slot still takes a write of both halves
+    if (reads_room > 0) begin
+      fill_queue(port, slice, 1'b0, 0, reads_room, none, refused);
+      check(refused == 0, $sformatf("%0d reads refused with room in the queue", refused));
+    end
+    fill_queue(port, slice, 1'b1, 3, InQueueDepth, full, refused);
+    check(refused == 0, $sformatf("%0d writes refused after %0d reads", refused, reads_room));
+    check(req_expected[slice][port].size() == InQueueDepth && writes_held(slice, port, 0
+          ) == slots && writes_held(slice, port, 1) == slots, $sformatf(
+          "queue holds %0d requests after the reads and writes", req_expected[slice][port].size()));
+    release_slice(slice);
+    check(req_expected[slice][port].size() == 0, "queue not empty after the first release");
+    $display("tb_xbar: cycle %0d, %0d reads and %0d writes of both halves filled the queue", cycle,
+             reads_room, slots);
+
+    // Every slot of the lower half taken: a write of that half waits, one of the upper half
+    // and reads pass it
+    slice_stall[slice] = 1'b1;
+    fill_queue(port, slice, 1'b1, 1, slots, low_full, refused);
+    check(refused == 0, $sformatf("%0d writes of the lower half refused", refused));
+    held_before = req_expected[slice][port].size();
+    offer_write(port, 1);
+    offer_write(port, 3);
+    check(req_expected[slice][port].size() == held_before, $sformatf(
+          "write of the lower half taken with %0d of its slots held", writes_held(slice, port, 0)));
+    if (reads_room > 0) begin
+      offer_write(port, 2);
+      check(writes_held(slice, port, 1) == 1, "write of the upper half refused");
+    end
+    if (reads_room > 1) begin
+      fill_queue(port, slice, 1'b0, 0, InQueueDepth, none, refused);
+      check(refused == 0, $sformatf("%0d reads refused while the data slots were full", refused));
+      check(req_expected[slice][port].size() == InQueueDepth, $sformatf(
+            "queue holds %0d requests after reads passed the full data slots",
+            req_expected[slice][port].size()
+            ));
+    end
+    release_slice(slice);
+    check(req_expected[slice][port].size() == 0, "queue not empty after the second release");
+    $display("tb_xbar: cycle %0d, writes of the full half waited while the others passed", cycle);
+    for (int other = 0; other < NumPorts; other++) begin
+      port_quiet[other]   = 1'b0;
+      force_slice[other]  = -1;
+      force_write[other]  = -1;
+      force_halves[other] = -1;
+    end
+    draining = 1'b1;
+  endtask
+
   initial begin
     int seed;
     int phase;
@@ -418,12 +667,24 @@ module tb_xbar;
       seed = 1;
     end
     void'($urandom(seed));
-    $display("tb_xbar: seed %0d, input queues %0d, response queues %0d, %0d cycles", seed,
-             InQueueDepth, RspQueueDepth, Cycles);
+    $display(
+        "tb_xbar: seed %0d, input queues %0d with %0d data slots, response queues %0d, %0d cycles",
+        seed, InQueueDepth, WriteDataDepth, RspQueueDepth, Cycles);
     passed = 0;
     failed = 0;
     cycle = 0;
     draining = 1'b0;
+    reads_past_full_data = 0;
+    writes_held_for_data = 0;
+    for (int port = 0; port < NumPorts; port++) begin
+      force_write[port]  = -1;
+      force_halves[port] = -1;
+      force_slice[port]  = -1;
+      port_quiet[port]   = 1'b0;
+    end
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      slice_stall[slice] = 1'b0;
+    end
     set_phase(0);
     model_reset();
     drive_idle();
@@ -476,6 +737,7 @@ module tb_xbar;
       @(negedge clk);
       cycle++;
     end
+    data_split_test();
     check_outputs();
     for (int slice = 0; slice < NumSlices; slice++) begin
       for (int port = 0; port < NumPorts; port++) begin
@@ -504,12 +766,16 @@ module tb_xbar;
     end
     check(bypass_issues > 0, "no request was issued straight from an empty queue");
     check(two_flit_writes > 0, "no two-flit write was sent");
+    check(reads_past_full_data > 0, "no read passed a queue whose data slots were full");
+    check(writes_held_for_data > 0, "no write waited for a data slot");
     check(epoch_delivered == epoch_pushes,
           "response beats delivered since the reset differ from the beats pushed");
     $display("tb_xbar: %0d requests, %0d two-flit writes, %0d commits, %0d rewinds", sent_requests,
              two_flit_writes, commits, rewinds);
     $display("tb_xbar: %0d response beats, %0d write acks, %0d cycles with a full queue",
              delivered_beats, wacks, full_cycles);
+    $display("tb_xbar: %0d reads taken with the slots of a half full, %0d writes held for a slot",
+             reads_past_full_data, writes_held_for_data);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_xbar: FAIL");

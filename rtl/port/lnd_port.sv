@@ -82,6 +82,11 @@ module lnd_port (
   logic [WriteBursts-1:0] track_valid;
   logic track_release_valid;
   track_idx_t track_release_idx;
+  logic [WriteBursts-1:0] track_head;
+  logic [WriteBursts-1:0] track_done;
+  logic [WriteBursts-1:0] track_busy;
+  logic track_pick_valid;
+  track_idx_t track_pick_idx;
 
   logic rob_alloc_valid;
   logic rob_alloc_ready;
@@ -90,6 +95,10 @@ module lnd_port (
   logic rob_release_valid;
   rob_idx_t rob_release_idx;
   logic [1:0] rob_out_count;
+  logic [RobEntries-1:0] rob_head;
+  logic [RobEntries-1:0] rob_first_in;
+  logic rob_pick_valid;
+  rob_idx_t rob_pick_idx;
   logic link_read_first_q;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -182,7 +191,12 @@ module lnd_port (
       .s_axi_bresp            (s_axi_bresp),
       .track_valid            (track_valid),
       .track_release_valid    (track_release_valid),
-      .track_release_idx      (track_release_idx)
+      .track_release_idx      (track_release_idx),
+      .track_head             (track_head),
+      .track_done             (track_done),
+      .track_busy             (track_busy),
+      .track_pick_valid       (track_pick_valid),
+      .track_pick_idx         (track_pick_idx)
   );
 
   // Reorder read data
@@ -205,7 +219,11 @@ module lnd_port (
       .rob_valid           (rob_valid),
       .rob_release_valid   (rob_release_valid),
       .rob_release_idx     (rob_release_idx),
-      .rob_out_count       (rob_out_count)
+      .rob_out_count       (rob_out_count),
+      .rob_head            (rob_head),
+      .rob_first_in        (rob_first_in),
+      .rob_pick_valid      (rob_pick_valid),
+      .rob_pick_idx        (rob_pick_idx)
   );
 
   // Choose the next flit; reads and writes alternate, and a write line goes out whole

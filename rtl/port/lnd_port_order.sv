@@ -27,8 +27,7 @@ module lnd_port_order #(
   logic [Entries-1:0][IdWidth-1:0] id_q;
   logic [Entries-1:0] tail_match;
   logic pred_exists;
-  logic promote_valid;
-  logic [IdxWidth-1:0] promote_idx;
+  logic [Entries-1:0] promote_hot;
 
   // Find the lowest free entry
   always_comb begin
@@ -48,13 +47,19 @@ module lnd_port_order #(
           !(release_valid && (release_idx == IdxWidth'(unsigned'(i))));
     end
   end
-  assign pred_exists   = |tail_match;
+  assign pred_exists = |tail_match;
 
-  // Promote the successor of a leaving entry
-  assign promote_valid = release_valid && has_next_q[release_idx];
-  assign promote_idx   = next_q[release_idx];
+  // Promote the successor of a leaving entry. The successor is decoded from the index alone,
+  // and the late release valid comes in last.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      promote_hot[i] = has_next_q[release_idx] && (next_q[release_idx] == IdxWidth'(unsigned'(i)));
+    end
+  end
 
-  // Update the lists
+  // Update the lists. A leaving entry only drops its valid bit; its other flags are read
+  // together with the valid bit and are set again when it is allocated, which keeps the late
+  // release off most of the flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -74,16 +79,13 @@ module lnd_port_order #(
         end else begin
           if (release_valid && (release_idx == IdxWidth'(unsigned'(i)))) begin
             valid_q[i] <= 1'b0;
-            head_q[i] <= 1'b0;
-            tail_q[i] <= 1'b0;
-            has_next_q[i] <= 1'b0;
           end
           if (alloc_valid && tail_match[i]) begin
             tail_q[i] <= 1'b0;
             has_next_q[i] <= 1'b1;
             next_q[i] <= alloc_idx;
           end
-          if (promote_valid && (promote_idx == IdxWidth'(unsigned'(i)))) begin
+          if (release_valid && promote_hot[i]) begin
             head_q[i] <= 1'b1;
           end
         end

@@ -71,6 +71,14 @@ package lnd_port_pkg;
     return line_offset_t'((7'd1 << size) - 7'd1);
   endfunction
 
+  // Beats from an offset to the end of its line
+  function automatic logic [SegBeatWidth-1:0] line_room(line_offset_t offset,
+                                                        logic [SizeWidth-1:0] size);
+    line_offset_t aligned;
+    aligned = offset & ~size_bits(size);
+    return (LineByteCount - SegBeatWidth'(aligned)) >> size;
+  endfunction
+
   // Start a burst walk from its address phase
   // verilator lint_off UNUSEDSIGNAL
   // The walk functions take whole structs and read only some of their fields.

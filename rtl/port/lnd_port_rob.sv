@@ -26,7 +26,11 @@ module lnd_port_rob (
     output logic                   [lnd_pkg::RobEntries-1:0] rob_valid,
     output logic                                             rob_release_valid,
     output lnd_port_pkg::rob_idx_t                           rob_release_idx,
-    output logic                   [                    1:0] rob_out_count
+    output logic                   [                    1:0] rob_out_count,
+    output logic                   [lnd_pkg::RobEntries-1:0] rob_head,
+    output logic                   [lnd_pkg::RobEntries-1:0] rob_first_in,
+    output logic                                             rob_pick_valid,
+    output lnd_port_pkg::rob_idx_t                           rob_pick_idx
 );
 
   import lnd_pkg::*;
@@ -35,6 +39,10 @@ module lnd_port_rob (
   localparam int OutDepth = 3;
   localparam logic [2:0] OutDepthCount = 3'(unsigned'(OutDepth));
   localparam int RamDepth = RobEntries * BeatsPerLine;
+  localparam int PickGroups = 4;
+  localparam int GroupSize = RobEntries / PickGroups;
+  localparam int GroupIdxWidth = $clog2(PickGroups);
+  localparam int MemberIdxWidth = $clog2(GroupSize);
 
   // Beat as it leaves on R
   typedef struct packed {
@@ -49,6 +57,8 @@ module lnd_port_rob (
   rob_seg_t [RobEntries-1:0] seg_q;
   logic [RobEntries-1:0][BeatsPerLine-1:0] present_q;
   logic [RobEntries-1:0][BeatsPerLine-1:0] error_q;
+  logic [RobEntries-1:0] first_in_q;
+  logic [RobEntries-1:0] single_q;
 
   logic arrive_valid;
   rob_idx_t arrive_idx;
@@ -56,17 +66,28 @@ module lnd_port_rob (
 
   logic [RobEntries-1:0] start_ready;
   logic [RobEntries-1:0] start_grant;
+  logic [PickGroups-1:0] group_ready;
+  logic [PickGroups-1:0] group_grant;
+  logic [PickGroups-1:0][GroupSize-1:0] member_grant;
+  logic [PickGroups-1:0][MemberIdxWidth-1:0] member_idx;
+  logic [GroupIdxWidth-1:0] group_idx;
+  logic [MemberIdxWidth-1:0] start_member;
   logic start_now;
   logic pick_valid_q;
   rob_idx_t pick_idx_q;
+  logic [RobEntries-1:0] pick_hot_q;
+  logic pick_single_q;
+  logic [RobEntries-1:0] arrive_hot;
   logic pick_used;
   logic pick_load;
   rob_idx_t start_idx;
   logic start_bypass;
+  logic [RobEntries-1:0][BeatsPerLine-1:0] bypass_ok;
 
   logic seq_active_q;
   rob_idx_t seq_idx_q;
   rob_seg_t seq_seg_q;
+  logic seq_last_q;
 
   logic cur_valid;
   rob_idx_t cur_idx;
@@ -135,6 +156,32 @@ module lnd_port_rob (
     end
   end
 
+  // Note for each entry that the half of its first beat is in, so the start choice reads one
+  // flop per entry instead of picking the half
+  always_comb begin
+    for (int i = 0; i < RobEntries; i++) begin
+      arrive_hot[i] = arrive_valid && (arrive_idx == rob_idx_t'(unsigned'(i)));
+    end
+  end
+
+  // Note the lines of one beat, so that the release of a line that starts and ends in one
+  // cycle reads one flop instead of comparing its beat count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_in_q <= '0;
+      single_q   <= '0;
+    end else begin
+      for (int i = 0; i < RobEntries; i++) begin
+        if (port_rob_alloc_valid && (rob_port_alloc_idx == rob_idx_t'(unsigned'(i)))) begin
+          first_in_q[i] <= 1'b0;
+          single_q[i]   <= (port_rob_alloc_seg.beats == SegOneBeat);
+        end else if (arrive_hot[i] && (arrive_half == seg_q[i].offset[LineOffsetBits-1])) begin
+          first_in_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Store line data
   lnd_ram_1r1w #(
       .Depth(RamDepth),
@@ -150,34 +197,62 @@ module lnd_port_rob (
   );
 
   // Lines that may start: oldest of their ID with the first beat's half in, and neither the
-  // line being sent nor the one already picked
+  // line being sent nor the one already picked. The pick is held one-hot, so it needs no
+  // compare.
   always_comb begin
     for (int i = 0; i < RobEntries; i++) begin
-      start_ready[i] = rob_valid[i] && entry_head[i] &&
-          present_q[i][seg_q[i].offset[LineOffsetBits-1]] &&
-          !(seq_active_q && (seq_idx_q == rob_idx_t'(unsigned'(i)))) &&
-          !(pick_valid_q && (pick_idx_q == rob_idx_t'(unsigned'(i))));
+      start_ready[i] = rob_valid[i] && entry_head[i] && first_in_q[i] && !pick_hot_q[i] &&
+          !(seq_active_q && (seq_idx_q == rob_idx_t'(unsigned'(i))));
     end
+  end
+
+  // Pick in two levels: round robin inside each group of entries, and over the groups
+  for (genvar g = 0; g < PickGroups; g++) begin : g_group
+    assign group_ready[g] = |start_ready[g*GroupSize+:GroupSize];
+
+    lnd_arb_rr #(
+        .NumReq(GroupSize)
+    ) u_member_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (start_ready[g*GroupSize+:GroupSize]),
+        .advance(pick_load && group_grant[g]),
+        .gnt    (member_grant[g])
+    );
+
+    always_comb begin
+      member_idx[g] = '0;
+      for (int m = 0; m < GroupSize; m++) begin
+        if (member_grant[g][m]) begin
+          member_idx[g] = member_idx[g] | MemberIdxWidth'(unsigned'(m));
+        end
+      end
+    end
+
+    assign start_grant[g*GroupSize+:GroupSize] = group_grant[g] ? member_grant[g] : '0;
   end
 
   lnd_arb_rr #(
-      .NumReq(RobEntries)
-  ) u_arb (
+      .NumReq(PickGroups)
+  ) u_group_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (start_ready),
+      .req    (group_ready),
       .advance(pick_load),
-      .gnt    (start_grant)
+      .gnt    (group_grant)
   );
 
   always_comb begin
-    start_idx = '0;
-    for (int i = 0; i < RobEntries; i++) begin
-      if (start_grant[i]) begin
-        start_idx = start_idx | rob_idx_t'(unsigned'(i));
+    group_idx = '0;
+    start_member = '0;
+    for (int g = 0; g < PickGroups; g++) begin
+      if (group_grant[g]) begin
+        group_idx = group_idx | GroupIdxWidth'(unsigned'(g));
+        start_member = start_member | member_idx[g];
       end
     end
   end
+  assign start_idx = {group_idx, start_member};
 
   // Pick the next line to start from the RAM a cycle ahead and hold it until it starts.
   // Nothing else starts a picked line, so it stays ready. A line starting from the link is
@@ -190,17 +265,29 @@ module lnd_port_rob (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_valid_q <= 1'b0;
-      pick_idx_q   <= '0;
+      pick_valid_q  <= 1'b0;
+      pick_idx_q    <= '0;
+      pick_hot_q    <= '0;
+      pick_single_q <= 1'b0;
     end else if (pick_load) begin
-      pick_valid_q <= |start_ready;
-      pick_idx_q   <= start_idx;
+      pick_valid_q  <= |group_ready;
+      pick_idx_q    <= start_idx;
+      pick_hot_q    <= start_grant;
+      pick_single_q <= |(start_grant & single_q);
     end
   end
 
-  // An oldest line whose first half arrives now starts from the link
-  assign start_bypass = arrive_valid && rob_valid[arrive_idx] && entry_head[arrive_idx] &&
-      (seg_q[arrive_idx].offset[LineOffsetBits-1] == arrive_half);
+  // An oldest line whose first half arrives now starts from the link. Whether each entry
+  // would start on each half is formed from flops first, so the arriving index selects one bit.
+  always_comb begin
+    for (int i = 0; i < RobEntries; i++) begin
+      for (int h = 0; h < BeatsPerLine; h++) begin
+        bypass_ok[i][h] = rob_valid[i] && entry_head[i] &&
+            (seg_q[i].offset[LineOffsetBits-1] == 1'(h));
+      end
+    end
+  end
+  assign start_bypass = arrive_valid && bypass_ok[arrive_idx][arrive_half];
 
   // Select the beat to send
   always_comb begin
@@ -215,7 +302,17 @@ module lnd_port_rob (
     end
   end
   assign cur_half = cur_seg.offset[LineOffsetBits-1];
-  assign cur_last_beat = (cur_seg.beats == SegOneBeat);
+  // Take the last-beat flag from registers: the sequencer's own, the picked line's, or the
+  // arriving line's
+  always_comb begin
+    if (seq_active_q) begin
+      cur_last_beat = seq_last_q;
+    end else if (pick_valid_q) begin
+      cur_last_beat = pick_single_q;
+    end else begin
+      cur_last_beat = single_q[arrive_idx];
+    end
+  end
 
   // A picked line has its first half in the RAM; otherwise the line starts from the link
   assign active_half = seq_seg_q.offset[LineOffsetBits-1];
@@ -239,12 +336,14 @@ module lnd_port_rob (
       seq_active_q <= 1'b0;
       seq_idx_q <= '0;
       seq_seg_q <= '0;
+      seq_last_q <= 1'b0;
     end else if (issue) begin
       seq_active_q <= !cur_last_beat;
       seq_idx_q <= cur_idx;
       seq_seg_q <= cur_seg;
       seq_seg_q.offset <= offset_step(cur_seg.offset, cur_seg.size, cur_seg.offset_wrap);
       seq_seg_q.beats <= cur_seg.beats - 1'b1;
+      seq_last_q <= (cur_seg.beats == SegOneBeat + 1'b1);
     end
   end
 
@@ -295,11 +394,14 @@ module lnd_port_rob (
     end
   end
 
+  // Write the two free slots after the held beats every cycle, whether or not a beat enters;
+  // the count alone says which slots hold beats. This keeps the late issue of a beat from the
+  // response link off the enables of the buffer's data flops.
   always_ff @(posedge clk) begin
     for (int i = 0; i < OutDepth; i++) begin
-      if (push_first_valid && (out_base == 2'(unsigned'(i)))) begin
+      if (out_base == 2'(unsigned'(i))) begin
         out_q[i] <= push_first;
-      end else if (push_second_valid && (out_base + 2'd1 == 2'(unsigned'(i)))) begin
+      end else if (3'(out_base) + 3'd1 == 3'(unsigned'(i))) begin
         out_q[i] <= push_second;
       end else if (out_pop && (i < OutDepth - 1)) begin
         out_q[i] <= out_q[(i+1)%OutDepth];
@@ -313,5 +415,11 @@ module lnd_port_rob (
   assign s_axi_rresp = out_q[0].error ? RespSlvErr : RespOkay;
   assign s_axi_rlast = out_q[0].last;
   assign rob_out_count = out_count_q;
+
+  // Show the start choice to the checker
+  assign rob_head = entry_head;
+  assign rob_first_in = first_in_q;
+  assign rob_pick_valid = pick_valid_q;
+  assign rob_pick_idx = pick_idx_q;
 
 endmodule

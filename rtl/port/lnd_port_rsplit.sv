@@ -31,13 +31,13 @@ module lnd_port_rsplit (
   logic burst_valid_q;
   logic burst_first_q;
   burst_walk_t walk_q;
+  logic [SegBeatWidth-1:0] room_q;
   logic [IdWidth-1:0] id_q;
   axuser_t user_q;
   way_mask_t mask_q;
 
   line_offset_t aligned;
-  logic [6:0] bytes_to_end;
-  logic [6:0] beats_to_end;
+  logic seg_fits;
   logic [SegBeatWidth-1:0] seg_beats;
   logic [6:0] seg_bytes;
   line_offset_t range_low;
@@ -70,18 +70,18 @@ module lnd_port_rsplit (
       .out_take (skid_take)
   );
 
-  // Count the beats inside the current line
-  assign aligned = walk_q.offset & ~size_bits(walk_q.size);
-  assign bytes_to_end = LineByteCount - 7'(aligned);
-  assign beats_to_end = bytes_to_end >> walk_q.size;
+  // Count the beats inside the current line. The room left in the line is kept in a register,
+  // worked out when the walk reaches the line, so that only a compare stands before the take.
+  assign aligned  = walk_q.offset & ~size_bits(walk_q.size);
+  assign seg_fits = walk_q.small_wrap || (walk_q.beats_left <= BurstBeatWidth'(room_q));
 
   always_comb begin
     if (walk_q.fixed) begin
       seg_beats = SegOneBeat;
-    end else if (walk_q.small_wrap || (walk_q.beats_left <= BurstBeatWidth'(beats_to_end))) begin
+    end else if (seg_fits) begin
       seg_beats = SegBeatWidth'(walk_q.beats_left);
     end else begin
-      seg_beats = beats_to_end;
+      seg_beats = room_q;
     end
   end
 
@@ -97,7 +97,7 @@ module lnd_port_rsplit (
     end
   end
 
-  assign seg_last   = (walk_q.beats_left == BurstBeatWidth'(seg_beats));
+  assign seg_last   = walk_q.fixed ? (walk_q.beats_left == BurstOneBeat) : seg_fits;
   assign burst_done = port_split_seg_take && seg_last;
 
   // Present the segment to the link and the ROB
@@ -124,6 +124,7 @@ module lnd_port_rsplit (
       burst_valid_q <= 1'b0;
       burst_first_q <= 1'b0;
       walk_q <= '0;
+      room_q <= '0;
       id_q <= '0;
       user_q <= '0;
       mask_q <= '0;
@@ -131,6 +132,7 @@ module lnd_port_rsplit (
       burst_valid_q <= 1'b1;
       burst_first_q <= 1'b1;
       walk_q <= walk_start(skid_out);
+      room_q <= line_room(skid_out.addr[LineOffsetBits-1:0], skid_out.size);
       id_q <= skid_out.id;
       user_q <= skid_out.user;
       mask_q <= skid_out.mask;
@@ -141,6 +143,7 @@ module lnd_port_rsplit (
       walk_q.line_addr <= line_step(walk_q);
       walk_q.offset <= walk_q.fixed ? walk_q.offset : '0;
       walk_q.beats_left <= walk_q.beats_left - BurstBeatWidth'(seg_beats);
+      room_q <= line_room('0, walk_q.size);
     end
   end
 

@@ -22,7 +22,12 @@ module lnd_port_wtrack (
     // tracker state for the checker
     output logic                     [lnd_pkg::WriteBursts-1:0] track_valid,
     output logic                                                track_release_valid,
-    output lnd_port_pkg::track_idx_t                            track_release_idx
+    output lnd_port_pkg::track_idx_t                            track_release_idx,
+    output logic                     [lnd_pkg::WriteBursts-1:0] track_head,
+    output logic                     [lnd_pkg::WriteBursts-1:0] track_done,
+    output logic                     [lnd_pkg::WriteBursts-1:0] track_busy,
+    output logic                                                track_pick_valid,
+    output lnd_port_pkg::track_idx_t                            track_pick_idx
 );
 
   import lnd_pkg::*;
@@ -43,9 +48,12 @@ module lnd_port_wtrack (
   logic [WriteBursts-1:0] lines_busy;
   logic [WriteBursts-1:0] respond_ready;
   logic [WriteBursts-1:0] respond_grant;
-  logic respond_any;
   logic b_load;
   track_idx_t respond_idx;
+  logic pick_valid_q;
+  logic [WriteBursts-1:0] pick_hot_q;
+  track_idx_t pick_idx_q;
+  logic pick_load;
 
   lnd_port_order #(
       .Entries(WriteBursts)
@@ -117,13 +125,14 @@ module lnd_port_wtrack (
     end
   end
 
-  // Find the bursts ready for B
+  // Find the bursts ready for B. A ready burst stays ready until its B, because it has no line
+  // left to ack, so the one picked is held out of the choice until it leaves.
   always_comb begin
     for (int t = 0; t < WriteBursts; t++) begin
       lines_busy[t] = (lines_q[t] != '0);
     end
   end
-  assign respond_ready = track_valid & entry_head & done_q & ~lines_busy;
+  assign respond_ready = track_valid & entry_head & done_q & ~lines_busy & ~pick_hot_q;
 
   lnd_arb_rr #(
       .NumReq(WriteBursts)
@@ -131,7 +140,7 @@ module lnd_port_wtrack (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (respond_ready),
-      .advance(b_load),
+      .advance(pick_load),
       .gnt    (respond_grant)
   );
 
@@ -143,12 +152,34 @@ module lnd_port_wtrack (
       end
     end
   end
-  assign respond_any = |respond_ready;
+
+  // Pick the next burst for B a cycle ahead and hold it until its B is loaded, which keeps the
+  // 32-way choice off the release of the order lists
+  assign pick_load = !pick_valid_q || b_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_hot_q   <= '0;
+      pick_idx_q   <= '0;
+    end else if (pick_load) begin
+      pick_valid_q <= |respond_ready;
+      pick_hot_q   <= respond_grant;
+      pick_idx_q   <= respond_idx;
+    end
+  end
+
+  // Show the tracker state to the checker
+  assign track_head = entry_head;
+  assign track_done = done_q;
+  assign track_busy = lines_busy;
+  assign track_pick_valid = pick_valid_q;
+  assign track_pick_idx = pick_idx_q;
 
   // Load the B register
-  assign b_load = respond_any && (!s_axi_bvalid || s_axi_bready);
+  assign b_load = pick_valid_q && (!s_axi_bvalid || s_axi_bready);
   assign track_release_valid = b_load;
-  assign track_release_idx = respond_idx;
+  assign track_release_idx = pick_idx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,8 +188,8 @@ module lnd_port_wtrack (
       s_axi_bresp <= RespOkay;
     end else if (b_load) begin
       s_axi_bvalid <= 1'b1;
-      s_axi_bid <= entry_id[respond_idx];
-      s_axi_bresp <= error_q[respond_idx] ? RespSlvErr : RespOkay;
+      s_axi_bid <= entry_id[pick_idx_q];
+      s_axi_bresp <= error_q[pick_idx_q] ? RespSlvErr : RespOkay;
     end else if (s_axi_bready) begin
       s_axi_bvalid <= 1'b0;
     end

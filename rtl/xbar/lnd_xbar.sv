@@ -3,8 +3,9 @@
 module lnd_xbar
   import lnd_pkg::*;
 #(
-    parameter int InQueueDepth  = 16,
-    parameter int RspQueueDepth = 16
+    parameter int InQueueDepth   = 16,
+    parameter int WriteDataDepth = 4,
+    parameter int RspQueueDepth  = 16
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -32,9 +33,12 @@ module lnd_xbar
 );
 
   logic [NumSlices-1:0][NumPorts-1:0] queue_link_space;
+  logic [NumSlices-1:0][NumPorts-1:0][BeatsPerLine-1:0] queue_link_data_space;
   logic [NumSlices-1:0][NumPorts-1:0] link_queue_reserve;
+  logic [NumPorts-1:0][BeatsPerLine-1:0] link_queue_reserve_halves;
   logic [NumSlices-1:0][NumPorts-1:0] link_queue_push;
   logic [NumPorts-1:0][NumSlices-1:0] port_queue_space;
+  logic [NumPorts-1:0][NumSlices-1:0][BeatsPerLine-1:0] port_queue_data_space;
   logic [NumPorts-1:0][NumSlices-1:0] port_queue_reserve;
   logic [NumPorts-1:0][NumSlices-1:0] port_queue_push;
   line_req_t [NumPorts-1:0] link_queue_req;
@@ -55,6 +59,7 @@ module lnd_xbar
     for (int port = 0; port < NumPorts; port++) begin
       for (int slice = 0; slice < NumSlices; slice++) begin
         port_queue_space[port][slice] = queue_link_space[slice][port];
+        port_queue_data_space[port][slice] = queue_link_data_space[slice][port];
         link_queue_reserve[slice][port] = port_queue_reserve[port][slice];
         link_queue_push[slice][port] = port_queue_push[port][slice];
         arb_req[port][slice] = queue_arb_valid[slice][port];
@@ -67,17 +72,19 @@ module lnd_xbar
 
     // Register and assemble the port's requests
     lnd_xbar_req_link u_req_link (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .port_xbar_req_valid(port_xbar_req_valid[port]),
-        .port_xbar_req_slice(port_xbar_req_slice[port]),
-        .port_xbar_req_flit (port_xbar_req_flit[port]),
-        .xbar_port_req_ready(xbar_port_req_ready[port]),
-        .queue_link_space   (port_queue_space[port]),
-        .link_queue_reserve (port_queue_reserve[port]),
-        .link_queue_push    (port_queue_push[port]),
-        .link_queue_req     (link_queue_req[port]),
-        .link_queue_req_prev(link_queue_req_prev[port])
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .port_xbar_req_valid      (port_xbar_req_valid[port]),
+        .port_xbar_req_slice      (port_xbar_req_slice[port]),
+        .port_xbar_req_flit       (port_xbar_req_flit[port]),
+        .xbar_port_req_ready      (xbar_port_req_ready[port]),
+        .queue_link_space         (port_queue_space[port]),
+        .queue_link_data_space    (port_queue_data_space[port]),
+        .link_queue_reserve       (port_queue_reserve[port]),
+        .link_queue_reserve_halves(link_queue_reserve_halves[port]),
+        .link_queue_push          (port_queue_push[port]),
+        .link_queue_req           (link_queue_req[port]),
+        .link_queue_req_prev      (link_queue_req_prev[port])
     );
 
     // Arbitrate responses over the slices
@@ -126,20 +133,23 @@ module lnd_xbar
 
       // Queue the requests of one port in one slice
       lnd_xbar_in_queue #(
-          .Depth(InQueueDepth)
+          .Depth    (InQueueDepth),
+          .DataDepth(WriteDataDepth)
       ) u_in_queue (
-          .clk                  (clk),
-          .rst_n                (rst_n),
-          .link_queue_reserve   (link_queue_reserve[slice][port]),
-          .queue_link_space     (queue_link_space[slice][port]),
-          .link_queue_push      (link_queue_push[slice][port]),
-          .link_queue_req       (link_queue_req[port]),
-          .link_queue_req_prev  (link_queue_req_prev[port]),
-          .xbar_slice_req_valid (xbar_slice_req_valid[slice][port]),
-          .xbar_slice_req       (xbar_slice_req[slice][port]),
-          .slice_xbar_req_issue (slice_xbar_req_issue[slice][port]),
-          .slice_xbar_req_commit(slice_xbar_req_commit[slice][port]),
-          .slice_xbar_req_rewind(slice_xbar_req_rewind[slice][port])
+          .clk                      (clk),
+          .rst_n                    (rst_n),
+          .link_queue_reserve       (link_queue_reserve[slice][port]),
+          .link_queue_reserve_halves(link_queue_reserve_halves[port]),
+          .queue_link_space         (queue_link_space[slice][port]),
+          .queue_link_data_space    (queue_link_data_space[slice][port]),
+          .link_queue_push          (link_queue_push[slice][port]),
+          .link_queue_req           (link_queue_req[port]),
+          .link_queue_req_prev      (link_queue_req_prev[port]),
+          .xbar_slice_req_valid     (xbar_slice_req_valid[slice][port]),
+          .xbar_slice_req           (xbar_slice_req[slice][port]),
+          .slice_xbar_req_issue     (slice_xbar_req_issue[slice][port]),
+          .slice_xbar_req_commit    (slice_xbar_req_commit[slice][port]),
+          .slice_xbar_req_rewind    (slice_xbar_req_rewind[slice][port])
       );
 
       // Queue the responses of one slice to one port

@@ -4,33 +4,51 @@ module lnd_xbar_in_queue
   import lnd_pkg::*;
 #(
     parameter int Depth = 16,
+    parameter int DataDepth = 4,
     localparam int IdxWidth = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int CountWidth = $clog2(Depth + 1)
+    localparam int CountWidth = $clog2(Depth + 1),
+    localparam int DataIdxWidth = (DataDepth > 1) ? $clog2(DataDepth) : 1,
+    localparam int DataCountWidth = $clog2(DataDepth + 1)
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // space for the link
-    input  logic      link_queue_reserve,
-    output logic      queue_link_space,
+    input  logic                         link_queue_reserve,
+    input  logic      [BeatsPerLine-1:0] link_queue_reserve_halves,
+    output logic                         queue_link_space,
+    output logic      [BeatsPerLine-1:0] queue_link_data_space,
     // whole line request from the link register
-    input  logic      link_queue_push,
-    input  line_req_t link_queue_req,
-    input  line_req_t link_queue_req_prev,
+    input  logic                         link_queue_push,
+    input  line_req_t                    link_queue_req,
+    input  line_req_t                    link_queue_req_prev,
     // slice side
-    output logic      xbar_slice_req_valid,
-    output line_req_t xbar_slice_req,
-    input  logic      slice_xbar_req_issue,
-    input  logic      slice_xbar_req_commit,
-    input  logic      slice_xbar_req_rewind
+    output logic                         xbar_slice_req_valid,
+    output line_req_t                    xbar_slice_req,
+    input  logic                         slice_xbar_req_issue,
+    input  logic                         slice_xbar_req_commit,
+    input  logic                         slice_xbar_req_rewind
 );
 
   localparam logic [IdxWidth-1:0] LastIdx = IdxWidth'(Depth - 1);
   localparam logic [CountWidth-1:0] DepthCount = CountWidth'(Depth);
+  localparam logic [DataIdxWidth-1:0] DataLastIdx = DataIdxWidth'(DataDepth - 1);
+  localparam logic [DataCountWidth-1:0] DataDepthCount = DataCountWidth'(DataDepth);
 
   typedef struct packed {
     logic                phase;
     logic [IdxWidth-1:0] idx;
   } queue_ptr_t;
+
+  typedef struct packed {
+    logic                    phase;
+    logic [DataIdxWidth-1:0] idx;
+  } data_ptr_t;
+
+  // Write data of one 32-byte half
+  typedef struct packed {
+    logic [DataWidth-1:0] data;
+    logic [StrbWidth-1:0] strb;
+  } half_wdata_t;
 
   // Where the presented entry comes from
   typedef enum logic [1:0] {
@@ -52,14 +70,37 @@ module lnd_xbar_in_queue
   source_e source_q;
   source_e source_d;
   line_req_t head_q;
+  line_req_t presented;
   logic waiting_none;
   logic issue_take;
-  line_req_t store_req;
+  req_hdr_t store_hdr;
+
+  logic [Depth-1:0][BeatsPerLine-1:0] entry_halves_q;
+  logic [BeatsPerLine-1:0] push_halves;
+  logic [BeatsPerLine-1:0] presented_halves;
+  logic [BeatsPerLine-1:0] commit_halves;
+  data_ptr_t [BeatsPerLine-1:0] data_write_ptr_q;
+  data_ptr_t [BeatsPerLine-1:0] data_issue_ptr_q;
+  data_ptr_t [BeatsPerLine-1:0] data_commit_ptr_q;
+  logic [BeatsPerLine-1:0][DataCountWidth-1:0] data_reserved_q;
+  half_wdata_t [BeatsPerLine-1:0] store_wdata;
 
   // Step a pointer, wrapping at a depth that need not be a power of two
   function automatic queue_ptr_t step(queue_ptr_t ptr);
     queue_ptr_t next;
     if (ptr.idx == LastIdx) begin
+      next.idx   = '0;
+      next.phase = !ptr.phase;
+    end else begin
+      next.idx   = ptr.idx + 1'b1;
+      next.phase = ptr.phase;
+    end
+    return next;
+  endfunction
+
+  function automatic data_ptr_t step_data(data_ptr_t ptr);
+    data_ptr_t next;
+    if (ptr.idx == DataLastIdx) begin
       next.idx   = '0;
       next.phase = !ptr.phase;
     end else begin
@@ -87,13 +128,31 @@ module lnd_xbar_in_queue
 
   always_comb begin
     if (source_q == SourceArrival) begin
-      xbar_slice_req = link_queue_req;
+      presented = link_queue_req;
     end else if (source_q == SourceLastPush) begin
-      xbar_slice_req = link_queue_req_prev;
+      presented = link_queue_req_prev;
     end else if (source_q == SourceStore) begin
-      xbar_slice_req = store_req;
+      presented.hdr = store_hdr;
+      for (int half = 0; half < BeatsPerLine; half++) begin
+        presented.data[half*DataWidth+:DataWidth] = store_wdata[half].data;
+        presented.strb[half*StrbWidth+:StrbWidth] = store_wdata[half].strb;
+      end
     end else begin
-      xbar_slice_req = head_q;
+      presented = head_q;
+    end
+  end
+
+  // A half that the request does not write carries no data; the data store output is stale
+  // for it
+  assign presented_halves = presented.hdr.write ? presented.hdr.halves : '0;
+
+  always_comb begin
+    xbar_slice_req = presented;
+    for (int half = 0; half < BeatsPerLine; half++) begin
+      if (!presented_halves[half]) begin
+        xbar_slice_req.data[half*DataWidth+:DataWidth] = '0;
+        xbar_slice_req.strb[half*StrbWidth+:StrbWidth] = '0;
+      end
     end
   end
 
@@ -144,9 +203,9 @@ module lnd_xbar_in_queue
   assign read_idx = slice_xbar_req_rewind ? commit_ptr_q.idx : issue_ptr_step.idx;
   assign read_en  = slice_xbar_req_rewind || (!waiting_none && (issue_ptr_step != write_ptr_next));
 
-  // Present the read next cycle only if the pointer moves. The RAM returns old data for a
+  // Present the read next cycle only if the pointer moves. The RAMs return old data for a
   // slot written in the read cycle, so that slot is taken from the link's copy of the last
-  // pushed request instead.
+  // pushed request instead. A write's data slots are written in the cycle of its entry.
   always_comb begin
     if (issue_ptr_next == write_ptr_next) begin
       source_d = SourceArrival;
@@ -165,18 +224,98 @@ module lnd_xbar_in_queue
     end
   end
 
-  // Store the entries
+  // Store the headers
   lnd_ram_1r1w #(
       .Depth(Depth),
-      .Width($bits(line_req_t))
-  ) u_store (
+      .Width($bits(req_hdr_t))
+  ) u_hdr_store (
       .clk    (clk),
       .wr_en  (link_queue_push),
       .wr_addr(write_ptr_q.idx),
-      .wr_data(link_queue_req),
+      .wr_data(link_queue_req.hdr),
       .rd_en  (read_en),
       .rd_addr(read_idx),
-      .rd_data(store_req)
+      .rd_data(store_hdr)
   );
+
+  // Mark the halves each entry writes, which own a data slot each
+  assign push_halves = (link_queue_push && link_queue_req.hdr.write) ?
+      link_queue_req.hdr.halves : '0;
+  assign commit_halves = slice_xbar_req_commit ? entry_halves_q[commit_ptr_q.idx] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_halves_q <= '0;
+    end else if (link_queue_push) begin
+      entry_halves_q[write_ptr_q.idx] <= link_queue_req.hdr.write ? link_queue_req.hdr.halves : '0;
+    end
+  end
+
+  // One data store for each half, so that a write of one half takes one slot
+  for (genvar half = 0; half < BeatsPerLine; half++) begin : g_half
+    logic reserve;
+    data_ptr_t slot_step;
+    logic [DataIdxWidth-1:0] after_issue_idx;
+    logic [DataIdxWidth-1:0] read_slot;
+
+    // Reserve a slot for a write of this half, free it when the write commits
+    assign reserve = link_queue_reserve && link_queue_reserve_halves[half];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        data_reserved_q[half] <= '0;
+      end else if (reserve != commit_halves[half]) begin
+        data_reserved_q[half] <= reserve ? data_reserved_q[half] + 1'b1 :
+            data_reserved_q[half] - 1'b1;
+      end
+    end
+
+    assign queue_link_data_space[half] = (data_reserved_q[half] < DataDepthCount);
+
+    // Move the data pointers with the entries that write this half. The issue pointer names
+    // the slot of the first such entry at or after the queue's issue pointer.
+    assign slot_step = step_data(data_issue_ptr_q[half]);
+    assign after_issue_idx = presented_halves[half] ? slot_step.idx : data_issue_ptr_q[half].idx;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        data_write_ptr_q[half]  <= '0;
+        data_issue_ptr_q[half]  <= '0;
+        data_commit_ptr_q[half] <= '0;
+      end else begin
+        if (push_halves[half]) begin
+          data_write_ptr_q[half] <= step_data(data_write_ptr_q[half]);
+        end
+        if (slice_xbar_req_rewind) begin
+          data_issue_ptr_q[half] <= data_commit_ptr_q[half];
+        end else if (issue_take && presented_halves[half]) begin
+          data_issue_ptr_q[half] <= slot_step;
+        end
+        if (commit_halves[half]) begin
+          data_commit_ptr_q[half] <= step_data(data_commit_ptr_q[half]);
+        end
+      end
+    end
+
+    // Read alongside the header the slot of the next entry that writes this half. It is used
+    // only if the entry read writes this half.
+    assign read_slot = slice_xbar_req_rewind ? data_commit_ptr_q[half].idx : after_issue_idx;
+
+    lnd_ram_1r1w #(
+        .Depth(DataDepth),
+        .Width($bits(half_wdata_t))
+    ) u_data_store (
+        .clk(clk),
+        .wr_en(push_halves[half]),
+        .wr_addr(data_write_ptr_q[half].idx),
+        .wr_data({
+          link_queue_req.data[half*DataWidth+:DataWidth],
+          link_queue_req.strb[half*StrbWidth+:StrbWidth]
+        }),
+        .rd_en(read_en),
+        .rd_addr(read_slot),
+        .rd_data(store_wdata[half])
+    );
+  end
 
 endmodule

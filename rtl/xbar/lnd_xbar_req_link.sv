@@ -3,19 +3,21 @@
 module lnd_xbar_req_link
   import lnd_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
     // port side
-    input  logic                       port_xbar_req_valid,
-    input  slice_idx_t                 port_xbar_req_slice,
-    input  req_flit_t                  port_xbar_req_flit,
-    output logic       [NumSlices-1:0] xbar_port_req_ready,
+    input  logic                                            port_xbar_req_valid,
+    input  slice_idx_t                                      port_xbar_req_slice,
+    input  req_flit_t                                       port_xbar_req_flit,
+    output logic       [   NumSlices-1:0]                   xbar_port_req_ready,
     // input queues of this port, one per slice
-    input  logic       [NumSlices-1:0] queue_link_space,
-    output logic       [NumSlices-1:0] link_queue_reserve,
-    output logic       [NumSlices-1:0] link_queue_push,
-    output line_req_t                  link_queue_req,
-    output line_req_t                  link_queue_req_prev
+    input  logic       [   NumSlices-1:0]                   queue_link_space,
+    input  logic       [   NumSlices-1:0][BeatsPerLine-1:0] queue_link_data_space,
+    output logic       [   NumSlices-1:0]                   link_queue_reserve,
+    output logic       [BeatsPerLine-1:0]                   link_queue_reserve_halves,
+    output logic       [   NumSlices-1:0]                   link_queue_push,
+    output line_req_t                                       link_queue_req,
+    output line_req_t                                       link_queue_req_prev
 );
 
   logic transfer;
@@ -29,9 +31,20 @@ module lnd_xbar_req_link
   logic link_push;
   line_req_t link_queue_req_prev_q;
 
-  // Take ready from the queue's space, which counts requests still in flight
-  assign xbar_port_req_ready = queue_link_space;
-  assign transfer = port_xbar_req_valid && queue_link_space[port_xbar_req_slice];
+  // Take ready from the queue's space, which counts requests still in flight. A write flit
+  // also needs a free data slot for each half it writes, so reads pass while the data slots
+  // are taken.
+  assign link_queue_reserve_halves = port_xbar_req_flit.hdr.write ?
+      port_xbar_req_flit.hdr.halves : '0;
+
+  always_comb begin
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      xbar_port_req_ready[slice] = queue_link_space[slice] &&
+          ((link_queue_reserve_halves & ~queue_link_data_space[slice]) == '0);
+    end
+  end
+
+  assign transfer = port_xbar_req_valid && xbar_port_req_ready[port_xbar_req_slice];
 
   // Reserve an entry with the last flit of a line request
   always_comb begin
