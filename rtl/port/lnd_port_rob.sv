@@ -283,7 +283,7 @@ module lnd_port_rob (
     for (int i = 0; i < RobEntries; i++) begin
       for (int h = 0; h < BeatsPerLine; h++) begin
         bypass_ok[i][h] = rob_valid[i] && entry_head[i] &&
-            (seg_q[i].offset[LineOffsetBits-1] == 1'(h));
+            (seg_q[i].offset[LineOffsetBits-1] == 1'(unsigned'(h)));
       end
     end
   end
