@@ -9,6 +9,14 @@ the memory side described in the memory side note. This note describes the
 pipeline and the MSHRs as you see them from the crossbar and from the other
 units of the slice.
 
+``lnd_tag_pipe`` holds the RAMs and the stage registers. Its parts are in
+files of their own: ``lnd_tag_pipe_issue`` chooses the slot at S0,
+``lnd_tag_pipe_lookup`` does the S1 lookups with ``lnd_tag_pipe_victim``,
+``lnd_tag_pipe_decide`` makes the S2 decision, ``lnd_tag_pipe_data`` runs S3 to
+S6, ``lnd_tag_pipe_flow`` keeps the queue holds and the response credits, and
+``lnd_tag_pipe_report`` registers the reports to the walker, the prefill queue
+and the counters.
+
 Pipeline
 --------
 
@@ -23,7 +31,9 @@ Pipeline
    * - S1
      - Take the forwarded state if the slot two ahead wrote this set. Compare
        tags, look up the MSHRs and the eviction buffer, choose the victim, and
-       find the lines a walk slot covers. Every way's tag and owner go on to S2
+       find the lines a walk slot covers. Read the MSHR of an install or of a
+       replay answered from the line buffer. Every way's tag and owner go on
+       to S2
    * - S2
      - Decide: hit, merge, allocate, write around, replay, install, walk,
        prefill or reject. Update the MSHR, allocate an eviction entry, write
@@ -115,9 +125,9 @@ Requests and outcomes
 
 A miss that matches a full-line eviction entry copies the line from the
 youngest such entry instead of reading DRAM. The entry is pinned at S2 and
-unpinned by the copy. An entry that retires in the cycle of the S1 match, or
-in the S2 cycle, is treated as absent, and the miss reads DRAM, which already
-holds the line.
+unpinned by the copy. The lookup passes over an entry that has its B, because
+DRAM already holds its line, and such a miss reads DRAM. An entry the lookup
+matches has no B yet, so it cannot retire before the S3 of the slot.
 
 MSHRs
 -----
@@ -187,7 +197,8 @@ Hazards
    * - Replay misses after a consume-once target dropped the line
      - Re-arm into the MSHR's own way, keeping its targets
    * - Eviction entry retires in the cycle it is matched
-     - The retirement is forwarded to S2, and the miss reads DRAM
+     - The lookup passes over entries that have their B, which are the only
+       ones that can retire by S2. The miss reads DRAM
    * - Second response beat meets the next slot's first beat
      - S0 holds a response to the port of a two-beat read in S1 for one
        cycle
@@ -204,7 +215,10 @@ missed. Port requests reserve no MSHR or eviction entry at issue, which keeps
 hits flowing while the pools are empty. Instead, the first request rejected
 for want of an MSHR or an eviction entry becomes the holder, and other queues
 may take an entry only while more than one is free. The holder keeps its claim
-until it passes S2, so it makes progress whatever the other queues do. A queue
+until it passes S2, so it makes progress whatever the other queues do. It then
+hands the claim to the next queue in turn that waits for a pool, so a queue
+whose requests follow each other closely cannot take every entry that frees
+while the others wait. A queue
 rejected for want of an MSHR or an eviction entry is held at S0 until that
 pool has an entry it may take, judged by the same free counts and holder
 claim as S2, so its retries do not spend slots that hits of other queues could
@@ -270,9 +284,15 @@ reserved way whose fill is not installed is not valid, so it never matches.
      - Returned in ``dirty_left`` for a later visit
      - The same
 
-The eviction entry of a walk obeys the holder claim of a rejected port miss, so
-a walk takes an entry only while more than one is free when a port queue holds
-the claim. An invalidated way that is still reserved keeps its reserved bit, so
+A walk slot that finds a dirty line and no eviction entry it may take claims
+the next entry that frees, ahead of the holder among the port queues, which
+then need one entry more than before. The claim ends when a walk slot takes an
+entry, or when a later visit finds nothing left to write back. A first visit of
+a set without matching dirty lines leaves the claim as it is, so the walk keeps
+its turn while it passes clean sets. Without the claim, a walk slot takes an
+entry only while more than one is free if a port queue holds the claim. When the
+walk and refused port misses both wait, the entries that free therefore go to
+them in turn. An invalidated way that is still reserved keeps its reserved bit, so
 its MSHR re-arms at its next replay and fetches the line again. Walk slots leave
 the RRPV unchanged, take no response credit, and obey the same-set gap and the
 partial-write holds like every slot.
@@ -341,6 +361,14 @@ for a two-beat read. The MSHRs offer a read replay only for such a port, so a
 port that holds its response queue full does not hold back the replays of the
 other ports.
 
+A port that streams read hits would otherwise take each credit its response
+queue returns before the replay can, because a hit issues on the count of the
+current cycle and the replay waits for the registered flag. The MSHRs therefore
+report in ``mshr_tag_credit_wait``, from a register, each port for which an
+MSHR waits to replay a read. S0 holds that port's reads (its writes go on)
+until the replay has been taken, so the returned credit collects for the
+replay.
+
 Timing structure
 ----------------
 
@@ -349,13 +377,31 @@ keep the S0 to S2 paths short:
 
 - S2 only selects among values that S1 registered. Every way's tag and owner
   is registered into S2, and the victim or walked way arrives as a one-hot
-  select, so the line written back is a 16-way AND-OR at S2.
+  select, so the line written back is a 16-way AND-OR at S2. The kind of the
+  slot arrives as one flag per kind, and S1 works out whether a miss
+  allocates and whether a write goes around the cache. The accept and the
+  valids sent to the MSHRs and the eviction buffer are sums over the cases,
+  each formed from the flag of its own kind, so that no case waits for the
+  flags of another kind.
+- The eviction buffer receives a line address that does not wait for the
+  decision: the slot's own line when the slot is a port write with an empty
+  mask, else the victim or walked line. Only the allocation valid waits for
+  the decision, so the buffer's same-line chaining starts early.
+- A new eviction entry that follows an older one of its line waits until the
+  older one is loaded into AW, judged from registered state. The AW grant of
+  the cycle is not looked at, so the grant does not reach the allocation, and
+  the wait ends one cycle after the older entry's load.
+- The set part of a walked line is compared with the bounds of a range command
+  at S0, so that S1 compares only the tags of the ways.
 - S1 chooses the victim both from the state RAM and from the forward register,
   and the forward select, registered at S0 from a compare of each candidate's
   set with the S2 set, picks one of the two results last.
-- The MSHR operation and index of a slot are formed from the slot alone.
-  Only their valid waits for the decision, so the MSHR merge decodes its
-  entry early.
+- The MSHR operation and index of a slot are formed from registers. The MSHR
+  of an install or of a buffered replay is read at S1, because its line, head
+  target and target count do not change once the install or replay is
+  offered, so even the acknowledgement of a head write at an install comes
+  from a register. Only the valid waits for the decision, so the MSHR merge
+  decodes its entry early.
 - The port grant is gated only by the fixed sources, and the RAM address is
   an AND-OR of the candidates' sets under the one-hot grant. Each tag way keeps
   an enable of its own, so that no one net drives the macros of every way.

@@ -25,6 +25,9 @@ rtl/slice/lnd_evict.sv
 rtl/slice/lnd_mshr_entry.sv
 rtl/slice/lnd_mshr.sv
 rtl/slice/lnd_tag_pipe_flow.sv
+rtl/slice/lnd_tag_pipe_issue.sv
+rtl/slice/lnd_tag_pipe_lookup.sv
+rtl/slice/lnd_tag_pipe_report.sv
 rtl/slice/lnd_tag_pipe_arb.sv
 rtl/slice/lnd_tag_pipe_victim.sv
 rtl/slice/lnd_tag_pipe_decide.sv

@@ -250,4 +250,14 @@ module lnd_evict_chk
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_q |-> $onehot(b_target))
   else $error("lnd_evict: B matches no pending write-back");
 
+  // An entry matched by the lookup does not retire in the cycle of the match or the next one, so
+  // the tag pipeline need not look at retirements at S1 or S2
+  logic [NumEvict-1:0] retire_vec;
+  assign retire_vec = evict_tag_retire_valid ? (NumEvict'(1) << evict_tag_retire_idx) : '0;
+
+  assert property (@(posedge clk) disable iff (!rst_n) (retire_vec & (lookup_match | $past(
+      lookup_match
+  ))) == '0)
+  else $error("lnd_evict: retirement of an entry the lookup matched in this or the last cycle");
+
 endmodule

@@ -66,6 +66,7 @@ module lnd_tag_pipe_chk
 );
 
   logic alloc_s2;
+  logic [NumPorts-1:0] waiting_q;
   logic replay_served_s2;
   logic walk_s2;
   logic prefill_s1;
@@ -112,6 +113,22 @@ module lnd_tag_pipe_chk
         (evict_free_count > EvictCountWidth'(holder_valid && (holder_port != port_idx_t'(port)))))
     else $error("lnd_tag_pipe: queue %0d retried with no eviction entry it may take", port);
   end
+
+  // The claim on the next free entry passes only to a queue that waited for a pool
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= wait_mshr | wait_evict;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (holder_valid && $past(
+      holder_valid
+  ) && (holder_port != $past(
+      holder_port
+  ))) |-> waiting_q[holder_port])
+  else $error("lnd_tag_pipe: claim handed to queue %0d, which did not wait", holder_port);
 
   // Same-set slots are two cycles apart
   assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && valid_s2) |-> (set_s1 != set_s2))

@@ -785,3 +785,236 @@ task automatic test_hits_under_walk();
               "hits ran at %0.3f of their rate alone during a flush", walking / alone));
   test_end();
 endtask
+
+// A flush and the refused dirty misses of three ports wait together for eviction entries, which
+// free one at a time as the test hands B responses back; the entries go to both in turn, so the
+// walk ends while the misses go on completing
+task automatic test_walk_under_writebacks();
+  localparam way_mask_t BusyMask = 16'h3FFF;
+  localparam part_id_t WalkPart = 3'd6;
+  localparam part_id_t BusyPart = 3'd1;
+  localparam int ReleaseGap = 12;
+  localparam int MissLimit = 3000;
+  int background_sets;
+  int walk_limit;
+  int cycles;
+  int unsigned busy_ids[$];
+  int unsigned done_before;
+  int unsigned done_in_walk;
+  int unsigned full_cycles;
+  int unsigned walk_cycles;
+  int worst;
+  bit walking;
+  bit streaming;
+  bit ok;
+  maint_cmd_t cmd;
+  longint unsigned since;
+  test_begin("walk_under_writebacks");
+  start_empty();
+  memory_fixed(100);
+  background_sets = SetsPerSlice < 16 ? SetsPerSlice : 16;
+  walk_limit = 2 * SetsPerSlice + 4000;
+
+  // Dirty lines of the flushed partition in ways 14 and 15, dirty lines of another partition in
+  // the ways the ports allocate in
+  for (int set = 0; set < background_sets; set++) begin
+    for (int way = 14; way < NumWays; way++) begin
+      place(way % NumPorts, fresh_line(set), way, WalkPart, 1'b1);
+    end
+  end
+  for (int set = 0; set < background_sets; set++) begin
+    for (int way = 0; way < 14; way++) begin
+      while (port_load(way % 3) > 24) tick();
+      void'(send_write(way % 3, fresh_line(set), rand_line(), '1, BusyMask, BusyPart, 1'b1));
+    end
+  end
+  wait_idle(40000, ok);
+  expect_true(ok, "setup did not finish");
+  tick(4);
+  expect_true(
+      int'(slice_ctrl_occ[WalkPart]) == expected_occupancy(WalkPart), $sformatf(
+      "partition %0d owns %0d lines after the placements", WalkPart, slice_ctrl_occ[WalkPart]));
+
+  // Ports 0 to 2 stream full-line stash writes that miss and evict dirty lines, and B responses
+  // are handed back one every few cycles. The flush starts once the eviction buffer is full, and
+  // the streams go on until it is done.
+  cmd = walk_cmd(MatchPart, 1'b1, 1'b1);
+  cmd.part = WalkPart;
+  since = cycle;
+  walking = 1'b0;
+  streaming = 1'b1;
+  done_in_walk = 0;
+  full_cycles = 0;
+  walk_cycles = 0;
+  hold_b = 1'b1;
+  fork
+    begin
+      tick(400);
+      walking = 1'b1;
+      done_before = writes_done;
+      run_walk(cmd, walk_limit, cycles);
+      done_in_walk = writes_done - done_before;
+      walking = 1'b0;
+      streaming = 1'b0;
+    end
+    begin
+      int gap;
+      gap = 0;
+      while (streaming) begin
+        for (int port = 0; port < 3; port++) begin
+          if (port_load(port) < 8) begin
+            busy_ids.push_back(
+                send_write(
+                port, fresh_line(below(background_sets)), rand_line(), '1, BusyMask, BusyPart, 1'b1
+                ));
+          end
+        end
+        if (++gap == ReleaseGap) begin
+          release_b_responses++;
+          gap = 0;
+        end
+        tick();
+        if (walking) begin
+          walk_cycles++;
+          if (u_slice.evict_tag_free_count <= 1) full_cycles++;
+        end
+      end
+    end
+  join
+  hold_b = 1'b0;
+  release_b_responses = 0;
+
+  // Every miss of the streams completes within its bound
+  worst = 0;
+  foreach (busy_ids[index]) begin
+    run_wait(busy_ids[index], "dirty miss of the streams", MissLimit);
+    if (is_done(busy_ids[index]) && latency_of(busy_ids[index]) > worst) begin
+      worst = latency_of(busy_ids[index]);
+    end
+  end
+  wait_idle(20000, ok);
+  $display(
+      "%s: flush with one eviction entry freed every %0d cycles took %0d cycles, at most one entry free in %0d of %0d cycles, %0d misses completed meanwhile, worst miss %0d cycles",
+      name, ReleaseGap, cycles, full_cycles, walk_cycles, done_in_walk, worst);
+  expect_true(full_cycles * 2 >= walk_cycles, $sformatf(
+              "eviction buffer full in only %0d of %0d walk cycles", full_cycles, walk_cycles));
+  expect_true(
+      done_in_walk * ReleaseGap * 4 >= walk_cycles, $sformatf(
+      "only %0d misses completed during the %0d cycles of the flush", done_in_walk, walk_cycles));
+  expect_true(worst <= MissLimit, $sformatf("a dirty miss took %0d cycles", worst));
+
+  // Each dirty line of the partition reached DRAM once, and the partition owns nothing
+  foreach (contents[key]) begin
+    if (contents[key].valid && contents[key].owner == WalkPart) begin
+      expect_true(writebacks_of_line(contents[key].line, since) == 1, $sformatf(
+                  "flushed line %h written back %0d times",
+                  contents[key].line,
+                  writebacks_of_line(
+                      contents[key].line, since
+                  )
+                  ));
+      expect_true(image.read_line(contents[key].line) == contents[key].data, $sformatf(
+                  "DRAM lacks the flushed line %h", contents[key].line));
+    end
+  end
+  tick(4);
+  expect_true(
+      slice_ctrl_occ[WalkPart] == 0, $sformatf(
+      "partition %0d still owns %0d lines after its flush", WalkPart, slice_ctrl_occ[WalkPart]));
+  test_end();
+endtask
+
+// Beats of a port in its response queue or owed by committed reads, which its credits cover
+function automatic int beats_owed(int port);
+  int count;
+  count = rsp_fill[port];
+  foreach (open_reads[key]) begin
+    if (open_reads[key].port == port && open_reads[key].committed) begin
+      count += $countones(open_reads[key].halves & ~open_reads[key].got);
+    end
+  end
+  return count;
+endfunction
+
+// A port streams read hits while one of its own misses waits to replay with the port's credit
+// low; the replay must still take the credit
+task automatic test_replay_under_hits();
+  localparam int ReplayLimit = 150;
+  localparam int StreamCycles = 800;
+  line_addr_t hot[16];
+  int hot_count;
+  test_begin("replay_under_hits");
+  start_empty();
+  hot_count = SetsPerSlice < 16 ? SetsPerSlice : 16;
+  memory_fixed(60);
+  for (int index = 0; index < hot_count; index++) begin
+    hot[index] = fresh_line(index);
+    prime(0, hot[index], AllWays);
+  end
+  for (int round = 0; round < 4; round++) begin
+    line_addr_t miss;
+    logic [1:0] halves;
+    int unsigned miss_id;
+    int unsigned hot_next;
+    int unsigned hits_before;
+    int unsigned latency;
+    int owed;
+    longint unsigned start;
+    longint unsigned ar_cycle;
+    longint unsigned fill_cycle;
+    bit ok;
+    latency = 100 + 50 * round;
+    memory_fixed(latency);
+    halves = round == 1 ? 2'b01 : (round == 2 ? 2'b10 : BothHalves);
+
+    // Port 0 misses, then streams single-beat hits that it drains at about 70% of a beat per
+    // cycle, so every credit it returns is taken again at once by the next hit
+    start = cycle;
+    miss = fresh_line(rand_set());
+    miss_id = send_read(0, miss, halves, AllWays);
+    wait_event(ar_log, miss, start, 500, ar_cycle);
+    expect_true(ar_cycle != 0, "the miss sent no fill read");
+    fill_cycle = ar_cycle + latency;
+    drain_stall_permille = 300;
+    hits_before = reads_done_on_port(0);
+    hot_next = 0;
+    owed = -1;
+    while (cycle < fill_cycle + StreamCycles && !hung) begin
+      while (port_load(
+          0
+      ) < 12) begin
+        void'(send_read(0, hot[hot_next%hot_count], 2'b01, AllWays));
+        hot_next++;
+      end
+      if (cycle == fill_cycle - 5) owed = beats_owed(0);
+      tick();
+    end
+    expect_true(owed >= RspQueueDepth - 3, $sformatf(
+                "round %0d: port 0 owed only %0d beats just before the fill", round, owed));
+    expect_true(is_done(miss_id) && done_cycle[miss_id] <= fill_cycle + ReplayLimit, $sformatf(
+                "round %0d: read miss of port 0 %s, its fill returned at cycle %0d",
+                round,
+                is_done(
+                    miss_id
+                ) ? $sformatf(
+                    "done at cycle %0d", done_cycle[miss_id]
+                ) : "not done",
+                fill_cycle
+                ));
+    drain_stall_permille = 0;
+    run_wait(miss_id, "read miss of port 0 after the stream", 4000);
+    wait_idle(5000, ok);
+    $display(
+        "%s: replay round %0d: miss done %0d cycles after its fill, %0d beats owed before it, %0d hits streamed",
+        name, round, is_done(miss_id) ? int'(done_cycle[miss_id] - fill_cycle) : -1, owed,
+        reads_done_on_port(0) - hits_before - 1);
+    expect_true(reads_done_on_port(0) - hits_before > StreamCycles / 2, $sformatf(
+                "round %0d: only %0d hits of port 0 during the stream",
+                round,
+                reads_done_on_port(
+                    0
+                ) - hits_before
+                ));
+  end
+  test_end();
+endtask

@@ -1677,5 +1677,7 @@ task automatic run_tests();
   if (selected("ecc_reports")) test_ecc_reports();
   if (selected("held_credits_replays")) test_held_credits_replays();
   if (selected("hits_under_walk")) test_hits_under_walk();
+  if (selected("walk_under_writebacks")) test_walk_under_writebacks();
+  if (selected("replay_under_hits")) test_replay_under_hits();
 endtask
 

@@ -264,8 +264,11 @@ module lnd_evict
     end
   end
 
+  // A new entry waits while the older one has not been loaded into AW. A load
+  // in the cycle of the allocation is not looked at, so that the AW grant
+  // stays off the allocation path; the wait then ends one cycle later.
   assign alloc_prev = alloc_same_line & youngest_q;
-  assign alloc_order_wait = |(alloc_prev & ~aw_loaded_q & ~aw_load_sel);
+  assign alloc_order_wait = |(alloc_prev & ~aw_loaded_q);
   assign alloc_order_idx = onehot_index(alloc_prev);
 
   // Line data, every byte for a full entry
@@ -451,7 +454,7 @@ module lnd_evict
     logic order_release;
     logic b_release;
 
-    assign order_release = aw_slot_free && aw_grant[order_idx_q[entry]];
+    assign order_release = aw_loaded_q[order_idx_q[entry]];
     assign b_release = (|b_target) && (b_target_idx == b_wait_idx_q[entry]);
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -95,6 +95,7 @@ module lnd_tag_pipe
 
   localparam int SetBits = $clog2(SetsPerSlice);
   localparam int TagWidth = LineAddrWidth - 2 - SetBits;
+  localparam int LowBits = LineAddrWidth - TagWidth;
   localparam slice_idx_t SliceBits = slice_idx_t'(SliceIndex);
 
   typedef logic [TagWidth-1:0] tag_t;
@@ -125,22 +126,12 @@ module lnd_tag_pipe
     return line_addr;
   endfunction
 
-  // Place a walked set where a slot keeps its line address
-  function automatic line_addr_t set_line(set_idx_t set);
-    line_addr_t line_addr;
-    line_addr = '0;
-    line_addr[2+:SetIdxWidth] = set;
-    return line_addr;
-  endfunction
-
   // State clear after reset
   logic                          clear_busy_q;
   logic                          clear_done_q;
   ram_addr_t                     clear_set_q;
 
   // S0
-  logic         [NumSources-1:0] src_valid_s0;
-  set_idx_t     [NumSources-1:0] src_set_s0;
   logic         [NumSources-1:0] src_rsp_s0;
   port_idx_t    [NumSources-1:0] src_port_s0;
   halves_t      [NumSources-1:0] src_halves_s0;
@@ -169,6 +160,12 @@ module lnd_tag_pipe
   set_state_t                    state_ram_wr_data;
   set_state_t                    state_ram_rdata_s1;
 
+  // Set part of a walked line against the range of the command
+  logic                          walk_low_ge_s0;
+  logic                          walk_low_le_s0;
+  logic                          walk_low_ge_s1_q;
+  logic                          walk_low_le_s1_q;
+
   // S1
   logic                          valid_s1_q;
   slot_t                         slot_s1_q;
@@ -178,30 +175,24 @@ module lnd_tag_pipe
   set_state_t                    state_s1;
   way_mask_t                     hit_s1;
   way_idx_t                      hit_way_s1;
-  evict_match_t                  evict_match_s1;
   mshr_match_t                   mshr_match_s1;
+  evict_match_t                  evict_match_s1;
   logic                          victim_found_s1;
-  way_mask_t                     victim_pick_s1;
   way_idx_t                      victim_way_s1;
   logic                          victim_dirty_s1;
   rrpv_vec_t                     victim_rrpv_s1;
-  logic                          victim_ram_found_s1;
-  way_mask_t                     victim_ram_pick_s1;
-  way_idx_t                      victim_ram_way_s1;
-  logic                          victim_ram_dirty_s1;
-  rrpv_vec_t                     victim_ram_rrpv_s1;
-  logic                          victim_fwd_found_s1;
-  way_mask_t                     victim_fwd_pick_s1;
-  way_idx_t                      victim_fwd_way_s1;
-  logic                          victim_fwd_dirty_s1;
-  rrpv_vec_t                     victim_fwd_rrpv_s1;
   logic                          fwd_use_s1;
   logic                          rsp_s1;
+  logic                          allocating_s1;
+  logic                          buffered_s1;
+  logic                          own_line_s1;
   way_mask_t                     walk_match_s1;
   way_mask_t                     walk_dirty_s1;
   way_mask_t                     walk_pick_s1;
   way_idx_t                      walk_way_s1;
   way_mask_t                     evict_sel_s1;
+  tag_t         [   NumWays-1:0] tags_s1;
+  part_id_t     [   NumWays-1:0] owners_s1;
 
   // State forward from the previous S2 write, and whether the slot now in S1
   // took its set
@@ -212,17 +203,30 @@ module lnd_tag_pipe
 
   // S2
   logic                          valid_s2_q;
+  logic                          is_port_s2_q;
+  logic                          is_replay_s2_q;
+  logic                          is_install_s2_q;
+  logic                          is_walk_s2_q;
+  logic                          is_prefill_s2_q;
+  logic                          allocating_s2_q;
+  logic                          full_line_s2_q;
+  logic                          own_line_s2_q;
   slot_t                         slot_s2_q;
   slot_data_t                    slot_data_s2_q;
+  logic                          mshr_dirty_s2_q;
+  mshr_target_t                  mshr_head_s2_q;
+  logic                          mshr_last_s2_q;
   set_state_t                    state_s2_q;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                          hit_s2_q;
+  logic                          victim_dirty_s2_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   way_idx_t                      hit_way_s2_q;
   mshr_match_t                   mshr_match_s2_q;
   mshr_match_t                   mshr_match_s2;
   evict_match_t                  evict_match_s2_q;
-  logic                          victim_found_s2_q;
   way_idx_t                      victim_way_s2_q;
-  logic                          victim_dirty_s2_q;
   rrpv_vec_t                     victim_rrpv_s2_q;
   tag_t         [   NumWays-1:0] tags_s2_q;
   part_id_t     [   NumWays-1:0] owners_s2_q;
@@ -251,7 +255,6 @@ module lnd_tag_pipe
   logic                          state_we_s2;
   set_state_t                    state_new_s2;
   data_op_t                      data_op_s2;
-  slot_data_t                    data_s3_d;
   logic                          pop_s2;
   logic                          installed_s2;
   way_mask_t                     walk_left_s2;
@@ -263,18 +266,6 @@ module lnd_tag_pipe
 
   // Walk claim on the next free eviction entry
   logic                          walk_claim_q;
-
-  // Results registered after S2
-  logic                          walk_rsp_valid_q;
-  walk_rsp_t                     walk_rsp_q;
-  logic                          pf_done_valid_q;
-  logic                          pf_done_err_q;
-  logic                          hit_valid_q;
-  part_id_t                      hit_part_q;
-  logic                          inc_valid_q;
-  part_id_t                      inc_part_q;
-  way_mask_t                     dec_ways_q;
-  part_id_t     [   NumWays-1:0] dec_owner_q;
 
   // Reservation of the next free MSHR and eviction entry for the oldest reject
   logic                          holder_valid_q;
@@ -307,138 +298,57 @@ module lnd_tag_pipe
 
   assign tag_ctrl_clear_done = clear_done_q;
 
-  // Gather the candidates: install, replay, walk, prefill, then the port queues
-  always_comb begin
-    src_valid_s0[SrcInstall] = mshr_tag_install_valid;
-    src_set_s0[SrcInstall] = set_idx(mshr_tag_install.line_addr);
-    src_rsp_s0[SrcInstall] = 1'b0;
-    src_port_s0[SrcInstall] = '0;
-    src_halves_s0[SrcInstall] = '0;
-
-    src_valid_s0[SrcReplay] = mshr_tag_replay_valid;
-    src_set_s0[SrcReplay] = set_idx(mshr_tag_replay.line_addr);
-    src_rsp_s0[SrcReplay] = !mshr_tag_replay.target.write && !mshr_tag_replay.target.prefill;
-    src_port_s0[SrcReplay] = mshr_tag_replay.target.port;
-    src_halves_s0[SrcReplay] = mshr_tag_replay.target.halves;
-
-    src_valid_s0[SrcWalk] = walk_tag_valid;
-    src_set_s0[SrcWalk] = set_idx(set_line(walk_tag_slot.set));
-    src_rsp_s0[SrcWalk] = 1'b0;
-    src_port_s0[SrcWalk] = '0;
-    src_halves_s0[SrcWalk] = '0;
-
-    src_valid_s0[SrcPrefill] = pf_tag_valid && !pf_busy_q && !pf_blocked_q && pf_pool_ready;
-    src_set_s0[SrcPrefill] = set_idx(pf_tag_req.line_addr);
-    src_rsp_s0[SrcPrefill] = 1'b0;
-    src_port_s0[SrcPrefill] = '0;
-    src_halves_s0[SrcPrefill] = '0;
-
-    for (int port = 0; port < NumPorts; port++) begin
-      // A read waits while a replay of its port waits for the credit
-      src_valid_s0[SrcPort+port] = xbar_slice_req_valid[port] && !blocked_q[port] &&
-          pool_ready[port] && !(mshr_tag_credit_wait[port] && !xbar_slice_req[port].hdr.write);
-      src_set_s0[SrcPort+port] = set_idx(xbar_slice_req[port].hdr.line_addr);
-      src_rsp_s0[SrcPort+port] = !xbar_slice_req[port].hdr.write;
-      src_port_s0[SrcPort+port] = port_idx_t'(port);
-      src_halves_s0[SrcPort+port] = xbar_slice_req[port].hdr.halves;
-    end
-  end
-
-  // Arbitrate
-  lnd_tag_pipe_arb #(
-      .CreditWidth(CreditWidth)
-  ) u_arb (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .clear_arb_done       (clear_done_q),
-      .src_arb_valid_s0     (src_valid_s0),
-      .src_arb_set_s0       (src_set_s0),
-      .src_arb_rsp_s0       (src_rsp_s0),
-      .src_arb_port_s0      (src_port_s0),
-      .src_arb_halves_s0    (src_halves_s0),
-      .credit_arb_count     (credit_q),
-      .pipe_arb_valid_s1    (valid_s1_q),
-      .pipe_arb_set_s1      (set_s1),
-      .pipe_arb_two_beats_s1(rsp_s1 && (&slot_s1_q.hdr.halves)),
-      .pipe_arb_port_s1     (slot_s1_q.port),
-      .pipe_arb_rmw_valid   (rmw_valid),
-      .pipe_arb_rmw_set     (rmw_set),
-      .pipe_arb_rmw_valid_s3(rmw_late_valid[0]),
-      .pipe_arb_rmw_bank_s3 (bank_of(rmw_late_set[0])),
-      .arb_pipe_gnt_s0      (gnt_s0),
-      .arb_pipe_valid_s0    (issue_s0)
+  // Choose the slot
+  lnd_tag_pipe_issue #(
+      .SetsPerSlice(SetsPerSlice),
+      .CreditWidth (CreditWidth)
+  ) u_issue (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .clear_issue_done        (clear_done_q),
+      .xbar_issue_req_valid    (xbar_slice_req_valid),
+      .xbar_issue_req          (xbar_slice_req),
+      .mshr_issue_install_valid(mshr_tag_install_valid),
+      .mshr_issue_install      (mshr_tag_install),
+      .mshr_issue_replay_valid (mshr_tag_replay_valid),
+      .mshr_issue_replay       (mshr_tag_replay),
+      .mshr_issue_credit_wait  (mshr_tag_credit_wait),
+      .walk_issue_valid        (walk_tag_valid),
+      .walk_issue_slot         (walk_tag_slot),
+      .pf_issue_valid          (pf_tag_valid),
+      .pf_issue_req            (pf_tag_req),
+      .flow_issue_port_ready   (~blocked_q & pool_ready),
+      .flow_issue_pf_ready     (!pf_busy_q && !pf_blocked_q && pf_pool_ready),
+      .flow_issue_credit       (credit_q),
+      .pipe_issue_valid_s1     (valid_s1_q),
+      .pipe_issue_set_s1       (set_s1),
+      .pipe_issue_two_beats_s1 (rsp_s1 && (&slot_s1_q.hdr.halves)),
+      .pipe_issue_port_s1      (slot_s1_q.port),
+      .pipe_issue_rmw_valid    (rmw_valid),
+      .pipe_issue_rmw_set      (rmw_set),
+      .pipe_issue_rmw_valid_s3 (rmw_late_valid[0]),
+      .pipe_issue_rmw_bank_s3  (bank_of(rmw_late_set[0])),
+      .pipe_issue_reject_s2    (reject_s2 && is_port_s2),
+      .pipe_issue_port_s2      (slot_s2_q.port),
+      .pipe_issue_set_s2       (set_s2),
+      .issue_pipe_gnt_s0       (gnt_s0),
+      .issue_pipe_valid_s0     (issue_s0),
+      .issue_pipe_squash_s0    (squash_s0),
+      .issue_pipe_rsp_s0       (src_rsp_s0),
+      .issue_pipe_port_s0      (src_port_s0),
+      .issue_pipe_halves_s0    (src_halves_s0),
+      .issue_pipe_slot_s0      (slot_s0),
+      .issue_pipe_slot_data_s0 (slot_data_s0),
+      .issue_pipe_set_s0       (set_s0),
+      .issue_pipe_fwd_hit_s0   (fwd_hit_s0)
   );
-
-  // Build the S0 slot from the winner
-  always_comb begin
-    slot_s0 = '0;
-    slot_data_s0 = '0;
-    if (gnt_s0[SrcInstall]) begin
-      slot_s0.kind = SlotInstall;
-      slot_s0.hdr.line_addr = mshr_tag_install.line_addr;
-      slot_s0.hdr.part = mshr_tag_install.part;
-      slot_s0.mshr = mshr_tag_install.idx;
-      slot_s0.way = mshr_tag_install.way;
-    end else if (gnt_s0[SrcReplay]) begin
-      slot_s0.kind = SlotReplay;
-      slot_s0.port = mshr_tag_replay.target.port;
-      slot_s0.hdr.line_addr = mshr_tag_replay.line_addr;
-      slot_s0.hdr.tag = mshr_tag_replay.target.tag;
-      slot_s0.hdr.halves = mshr_tag_replay.target.halves;
-      slot_s0.hdr.consume_once = mshr_tag_replay.target.consume_once;
-      slot_s0.mshr = mshr_tag_replay.idx;
-      slot_s0.way = mshr_tag_replay.way;
-      slot_s0.ack = mshr_tag_replay.target.write;
-      slot_s0.prefill = mshr_tag_replay.target.prefill;
-      slot_s0.last = mshr_tag_replay.last;
-      slot_s0.fill_err = mshr_tag_replay.fill_err;
-      slot_s0.buffered = !mshr_tag_replay.allocating;
-    end else if (gnt_s0[SrcWalk]) begin
-      slot_s0.kind = SlotWalk;
-      slot_s0.hdr.line_addr = set_line(walk_tag_slot.set);
-      slot_s0.hdr.mask = walk_tag_slot.ways;
-      slot_s0.again = walk_tag_slot.again;
-    end else if (gnt_s0[SrcPrefill]) begin
-      slot_s0.kind = SlotPrefill;
-      slot_s0.hdr.line_addr = pf_tag_req.line_addr;
-      slot_s0.hdr.part = pf_tag_req.part;
-      slot_s0.hdr.mask = pf_tag_req.mask;
-    end else begin
-      for (int port = 0; port < NumPorts; port++) begin
-        if (gnt_s0[SrcPort+port]) begin
-          slot_s0.kind = SlotPort;
-          slot_s0.port = port_idx_t'(port);
-          slot_s0.hdr = xbar_slice_req[port].hdr;
-          slot_data_s0.data = xbar_slice_req[port].data;
-          slot_data_s0.strb = xbar_slice_req[port].strb;
-        end
-      end
-    end
-  end
-
-  // Select the RAM address straight from the one-hot grant
-  always_comb begin
-    set_s0 = '0;
-    for (int src = 0; src < NumSources; src++) begin
-      set_s0 = set_s0 | (gnt_s0[src] ? ram_addr_t'(src_set_s0[src]) : '0);
-    end
-  end
 
   assign tag_mshr_install_take_s0 = gnt_s0[SrcInstall];
   assign tag_mshr_replay_take_s0 = gnt_s0[SrcReplay];
   assign tag_walk_take_s0 = gnt_s0[SrcWalk];
   assign slice_xbar_req_issue = gnt_s0[SrcPort+:NumPorts];
 
-  // A reject at S2 squashes the younger slots of its queue in S1 and S0
-  always_comb begin
-    squash_s0 = 1'b0;
-    for (int port = 0; port < NumPorts; port++) begin
-      if (gnt_s0[SrcPort+port] && (slot_s2_q.port == port_idx_t'(port))) begin
-        squash_s0 = reject_s2 && is_port_s2;
-      end
-    end
-  end
-
+  // A reject at S2 squashes the younger slot of its queue in S1
   assign squash_s1 = reject_s2 && is_port_s2 && (slot_s1_q.kind == SlotPort) &&
       (slot_s1_q.port == slot_s2_q.port);
 
@@ -497,62 +407,71 @@ module lnd_tag_pipe
 
   always_ff @(posedge clk) begin
     if (issue_s0) begin
-      slot_s1_q      <= slot_s0;
+      slot_s1_q <= slot_s0;
       slot_data_s1_q <= slot_data_s0;
+      walk_low_ge_s1_q <= walk_low_ge_s0;
+      walk_low_le_s1_q <= walk_low_le_s0;
     end
+  end
+
+  // Compare the set part of the walker's line with the range at S0, so that S1
+  // compares only tags. The set part counts only where the tag equals that of
+  // the bound, so the slice bits are rebuilt with the bound's tag.
+  always_comb begin
+    logic [LowBits-1:0] lo_low;
+    logic [LowBits-1:0] hi_low;
+    lo_low = LowBits'(line_of(tag_of(walk_tag_cmd.lo), ram_addr_t'(walk_tag_slot.set)));
+    hi_low = LowBits'(line_of(tag_of(walk_tag_cmd.hi), ram_addr_t'(walk_tag_slot.set)));
+    walk_low_ge_s0 = lo_low >= walk_tag_cmd.lo[LowBits-1:0];
+    walk_low_le_s0 = hi_low <= walk_tag_cmd.hi[LowBits-1:0];
   end
 
   assign set_s1 = set_idx(slot_s1_q.hdr.line_addr);
   assign rsp_s1 = valid_s1_q && ((slot_s1_q.kind == SlotPort) ? !slot_s1_q.hdr.write :
       ((slot_s1_q.kind == SlotReplay) && !slot_s1_q.ack && !slot_s1_q.prefill));
-
-  // Forward the state written at S2 one cycle ago
   assign fwd_use_s1 = fwd_valid_q && fwd_hit_q;
-  assign state_s1 = fwd_use_s1 ? fwd_state_q : state_ram_rdata_s1;
 
-  // Compare tags
-  always_comb begin
-    hit_way_s1 = '0;
-    for (int way = 0; way < NumWays; way++) begin
-      hit_s1[way] = state_s1.valid[way] &&
-          (tag_ram_rdata_s1[way].tag == tag_of(slot_s1_q.hdr.line_addr));
-      if (hit_s1[way]) begin
-        hit_way_s1 = way_idx_t'(way);
-      end
-    end
+  for (genvar way = 0; way < NumWays; way++) begin : g_tag_s1
+    assign tags_s1[way]   = tag_ram_rdata_s1[way].tag;
+    assign owners_s1[way] = tag_ram_rdata_s1[way].part;
   end
 
-  // Find the lines a walk slot covers, and the lowest dirty one among them
-  always_comb begin
-    for (int way = 0; way < NumWays; way++) begin
-      logic in_scope;
-      line_addr_t line_addr;
-      part_id_t owner;
-      owner = tag_ram_rdata_s1[way].part;
-      line_addr = line_of(tag_ram_rdata_s1[way].tag, ram_addr_t'(set_s1));
-      case (walk_tag_cmd.match)
-        MatchPart: in_scope = owner == walk_tag_cmd.part;
-        MatchRange: in_scope = (line_addr >= walk_tag_cmd.lo) && (line_addr <= walk_tag_cmd.hi);
-        MatchReclaim: in_scope = walk_tag_cmd.reclaim_ways[owner][way];
-        default: in_scope = 1'b0;
-      endcase
-      walk_match_s1[way] = state_s1.valid[way] && slot_s1_q.hdr.mask[way] && in_scope;
-    end
-    walk_dirty_s1 = walk_match_s1 & state_s1.dirty;
-    walk_pick_s1  = walk_dirty_s1 & ~(walk_dirty_s1 - 1'b1);
-    walk_way_s1   = '0;
-    for (int way = 0; way < NumWays; way++) begin
-      if (walk_pick_s1[way]) begin
-        walk_way_s1 = way_idx_t'(way);
-      end
-    end
-  end
+  // Compare tags, find the walked lines and choose the victim
+  lnd_tag_pipe_lookup #(
+      .SetsPerSlice(SetsPerSlice)
+  ) u_lookup (
+      .pipe_lookup_line_s1        (slot_s1_q.hdr.line_addr),
+      .pipe_lookup_mask_s1        (slot_s1_q.hdr.mask),
+      .pipe_lookup_walk_s1        (slot_s1_q.kind == SlotWalk),
+      .pipe_lookup_low_ge_s1      (walk_low_ge_s1_q),
+      .pipe_lookup_low_le_s1      (walk_low_le_s1_q),
+      .walk_lookup_cmd            (walk_tag_cmd),
+      .ram_lookup_state_s1        (state_ram_rdata_s1),
+      .fwd_lookup_state           (fwd_state_q),
+      .fwd_lookup_use_s1          (fwd_use_s1),
+      .ram_lookup_tag_s1          (tags_s1),
+      .ram_lookup_owner_s1        (owners_s1),
+      .lookup_pipe_state_s1       (state_s1),
+      .lookup_pipe_hit_s1         (hit_s1),
+      .lookup_pipe_hit_way_s1     (hit_way_s1),
+      .lookup_pipe_walk_match_s1  (walk_match_s1),
+      .lookup_pipe_walk_dirty_s1  (walk_dirty_s1),
+      .lookup_pipe_walk_pick_s1   (walk_pick_s1),
+      .lookup_pipe_walk_way_s1    (walk_way_s1),
+      .lookup_pipe_victim_found_s1(victim_found_s1),
+      .lookup_pipe_victim_way_s1  (victim_way_s1),
+      .lookup_pipe_victim_dirty_s1(victim_dirty_s1),
+      .lookup_pipe_victim_rrpv_s1 (victim_rrpv_s1),
+      .lookup_pipe_evict_sel_s1   (evict_sel_s1)
+  );
 
   // Look up the MSHRs and the eviction buffer
   assign tag_mshr_lookup_addr_s1  = slot_s1_q.hdr.line_addr;
   assign tag_evict_lookup_addr_s1 = slot_s1_q.hdr.line_addr;
 
-  // Drop a match on an entry that retires in this cycle
+  // Drop a match on an entry that retires in this cycle. The eviction buffer
+  // already leaves an entry that has its B out of the lookup, and only such an
+  // entry retires, so the match is kept exact without a check at S2.
   always_comb begin
     evict_match_s1 = evict_tag_match_s1;
     if (evict_tag_retire_valid && (evict_tag_retire_idx == evict_tag_match_s1.idx)) begin
@@ -569,56 +488,54 @@ module lnd_tag_pipe
     end
   end
 
-  // Choose the victim from both the RAM state and the forwarded state, so that
-  // the forward select comes last
-  lnd_tag_pipe_victim u_victim_ram (
-      .state_victim_state_s1(state_ram_rdata_s1),
-      .req_victim_mask_s1   (slot_s1_q.hdr.mask),
-      .victim_tag_found_s1  (victim_ram_found_s1),
-      .victim_tag_pick_s1   (victim_ram_pick_s1),
-      .victim_tag_way_s1    (victim_ram_way_s1),
-      .victim_tag_dirty_s1  (victim_ram_dirty_s1),
-      .victim_tag_rrpv_s1   (victim_ram_rrpv_s1)
-  );
+  // Work out from the slot alone whether a miss allocates, and whether an
+  // eviction entry would take the slot's own line (a write around the cache),
+  // so that neither waits for the S2 decision
+  assign allocating_s1 = (slot_s1_q.hdr.mask != '0) && !(rsp_s1 && slot_s1_q.hdr.consume_once);
+  // Read the MSHR of an install or a buffered replay at S1. Its line, head
+  // target and target count stay as they are from the offer of the install or
+  // replay until its S2, so S2 starts from registers.
+  assign tag_mshr_read_idx_s2 = slot_s1_q.mshr;
+  assign buffered_s1 = (slot_s1_q.kind == SlotInstall) ||
+      ((slot_s1_q.kind == SlotReplay) && slot_s1_q.buffered);
 
-  lnd_tag_pipe_victim u_victim_fwd (
-      .state_victim_state_s1(fwd_state_q),
-      .req_victim_mask_s1   (slot_s1_q.hdr.mask),
-      .victim_tag_found_s1  (victim_fwd_found_s1),
-      .victim_tag_pick_s1   (victim_fwd_pick_s1),
-      .victim_tag_way_s1    (victim_fwd_way_s1),
-      .victim_tag_dirty_s1  (victim_fwd_dirty_s1),
-      .victim_tag_rrpv_s1   (victim_fwd_rrpv_s1)
-  );
-
-  assign victim_found_s1 = fwd_use_s1 ? victim_fwd_found_s1 : victim_ram_found_s1;
-  assign victim_pick_s1 = fwd_use_s1 ? victim_fwd_pick_s1 : victim_ram_pick_s1;
-  assign victim_way_s1 = fwd_use_s1 ? victim_fwd_way_s1 : victim_ram_way_s1;
-  assign victim_dirty_s1 = fwd_use_s1 ? victim_fwd_dirty_s1 : victim_ram_dirty_s1;
-  assign victim_rrpv_s1 = fwd_use_s1 ? victim_fwd_rrpv_s1 : victim_ram_rrpv_s1;
-
-  // Pick the way whose line may go to the eviction buffer
-  assign evict_sel_s1 = (slot_s1_q.kind == SlotWalk) ? walk_pick_s1 : victim_pick_s1;
+  assign own_line_s1 = (slot_s1_q.kind == SlotPort) && slot_s1_q.hdr.write &&
+      (slot_s1_q.hdr.mask == '0);
 
   // Register the lookup into S2, with every way's tag and owner
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2_q <= 1'b0;
+      valid_s2_q      <= 1'b0;
+      is_port_s2_q    <= 1'b0;
+      is_replay_s2_q  <= 1'b0;
+      is_install_s2_q <= 1'b0;
+      is_walk_s2_q    <= 1'b0;
+      is_prefill_s2_q <= 1'b0;
     end else begin
-      valid_s2_q <= valid_s1_q && !squash_s1;
+      valid_s2_q      <= valid_s1_q && !squash_s1;
+      is_port_s2_q    <= valid_s1_q && !squash_s1 && (slot_s1_q.kind == SlotPort);
+      is_replay_s2_q  <= valid_s1_q && (slot_s1_q.kind == SlotReplay);
+      is_install_s2_q <= valid_s1_q && (slot_s1_q.kind == SlotInstall);
+      is_walk_s2_q    <= valid_s1_q && (slot_s1_q.kind == SlotWalk);
+      is_prefill_s2_q <= valid_s1_q && (slot_s1_q.kind == SlotPrefill);
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s1_q) begin
-      slot_s2_q         <= slot_s1_q;
-      slot_data_s2_q    <= slot_data_s1_q;
+      slot_s2_q       <= slot_s1_q;
+      slot_data_s2_q  <= slot_data_s1_q;
+      mshr_dirty_s2_q <= mshr_tag_read_dirty_s2;
+      mshr_head_s2_q  <= mshr_tag_read_head_s2;
+      mshr_last_s2_q  <= mshr_tag_read_last_s2;
+      if (buffered_s1) begin
+        slot_data_s2_q.data <= mshr_tag_read_data_s2;
+      end
       state_s2_q        <= state_s1;
       hit_s2_q          <= |hit_s1;
       hit_way_s2_q      <= hit_way_s1;
       mshr_match_s2_q   <= mshr_match_s1;
       evict_match_s2_q  <= evict_match_s1;
-      victim_found_s2_q <= victim_found_s1;
       victim_way_s2_q   <= victim_way_s1;
       victim_dirty_s2_q <= victim_dirty_s1;
       victim_rrpv_s2_q  <= victim_rrpv_s1;
@@ -627,10 +544,11 @@ module lnd_tag_pipe
       walk_pick_s2_q    <= walk_pick_s1;
       walk_way_s2_q     <= walk_way_s1;
       evict_sel_s2_q    <= evict_sel_s1;
-      for (int way = 0; way < NumWays; way++) begin
-        tags_s2_q[way]   <= tag_ram_rdata_s1[way].tag;
-        owners_s2_q[way] <= tag_ram_rdata_s1[way].part;
-      end
+      allocating_s2_q   <= allocating_s1;
+      full_line_s2_q    <= &slot_data_s1_q.strb;
+      own_line_s2_q     <= own_line_s1;
+      tags_s2_q         <= tags_s1;
+      owners_s2_q       <= owners_s1;
     end
   end
 
@@ -652,35 +570,46 @@ module lnd_tag_pipe
   // Classify the S2 slot
   assign set_s2 = set_idx(slot_s2_q.hdr.line_addr);
   assign evict_line_s2 = line_of(evict_tag_s2, ram_addr_t'(set_s2));
-  assign is_port_s2 = valid_s2_q && (slot_s2_q.kind == SlotPort);
-  assign is_replay_s2 = valid_s2_q && (slot_s2_q.kind == SlotReplay);
-  assign is_install_s2 = valid_s2_q && (slot_s2_q.kind == SlotInstall);
-  assign is_walk_s2 = valid_s2_q && (slot_s2_q.kind == SlotWalk);
-  assign is_prefill_s2 = valid_s2_q && (slot_s2_q.kind == SlotPrefill);
+  assign is_port_s2 = is_port_s2_q;
+  assign is_replay_s2 = is_replay_s2_q;
+  assign is_install_s2 = is_install_s2_q;
+  assign is_walk_s2 = is_walk_s2_q;
+  assign is_prefill_s2 = is_prefill_s2_q;
   assign write_s2 = is_port_s2 && slot_s2_q.hdr.write;
   assign read_s2 = (is_port_s2 && !slot_s2_q.hdr.write) ||
       (is_replay_s2 && !slot_s2_q.ack && !slot_s2_q.prefill);
 
   // Decide
   lnd_tag_pipe_decide u_decide (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid_s1(valid_s1_q),
+      .squash_s1(squash_s1),
+      .slot_s1(slot_s1_q),
+      .hit_s1(|hit_s1),
+      .mshr_hit_s1(mshr_match_s1.hit),
+      .mshr_idx_s1(mshr_match_s1.idx),
+      .evict_full_s1(evict_match_s1.hit_full),
+      .evict_partial_s1(evict_match_s1.hit_partial),
+      .victim_found_s1(victim_found_s1),
+      .victim_dirty_s1(victim_dirty_s1),
+      .allocating_s1(allocating_s1),
+      .full_line_s1(&slot_data_s1_q.strb),
+      .mshr_head_ack_s1(mshr_tag_read_head_s2.write || mshr_tag_read_head_s2.prefill),
       .is_port_s2(is_port_s2),
       .is_replay_s2(is_replay_s2),
       .is_install_s2(is_install_s2),
       .is_walk_s2(is_walk_s2),
-      .is_prefill_s2(is_prefill_s2),
-      .read_s2(read_s2),
       .write_s2(write_s2),
+      .allocating_s2(allocating_s2_q),
       .slot_s2(slot_s2_q),
       .strb_s2(slot_data_s2_q.strb),
       .set_s2(set_s2),
       .state_s2(state_s2_q),
-      .hit_s2(hit_s2_q),
       .hit_way_s2(hit_way_s2_q),
       .mshr_match_s2(mshr_match_s2),
       .evict_match_s2(evict_match_s2_q),
-      .victim_found_s2(victim_found_s2_q),
       .victim_way_s2(victim_way_s2_q),
-      .victim_dirty_s2(victim_dirty_s2_q),
       .victim_rrpv_s2(victim_rrpv_s2_q),
       .evict_line_s2(evict_line_s2),
       .walk_clean(walk_tag_cmd.clean),
@@ -694,15 +623,13 @@ module lnd_tag_pipe
       .walk_claim(walk_claim_q),
       .mshr_tag_free_count(mshr_tag_free_count),
       .mshr_tag_free_idx(mshr_tag_free_idx),
-      .mshr_tag_read_dirty_s2(mshr_tag_read_dirty_s2),
-      .mshr_tag_read_head_s2(mshr_tag_read_head_s2),
-      .mshr_tag_read_last_s2(mshr_tag_read_last_s2),
+      .mshr_dirty_s2(mshr_dirty_s2_q),
+      .mshr_head_s2(mshr_head_s2_q),
+      .mshr_last_s2(mshr_last_s2_q),
       .mshr_tag_install_valid(mshr_tag_install_valid),
       .mshr_tag_install_idx(mshr_tag_install.idx),
       .evict_tag_free_count(evict_tag_free_count),
       .evict_tag_alloc_idx_s2(evict_tag_alloc_idx_s2),
-      .evict_tag_retire_valid(evict_tag_retire_valid),
-      .evict_tag_retire_idx(evict_tag_retire_idx),
       .accept_s2(accept_s2),
       .pool_reject_s2(pool_reject_s2),
       .mshr_short_s2(mshr_short_s2),
@@ -716,7 +643,6 @@ module lnd_tag_pipe
       .tag_mshr_op_valid_s2(tag_mshr_op_valid_s2),
       .tag_mshr_op_s2(tag_mshr_op_s2),
       .tag_evict_alloc_valid_s2(tag_evict_alloc_valid_s2),
-      .tag_evict_alloc_s2(tag_evict_alloc_s2),
       .walk_left_s2(walk_left_s2),
       .pf_done_s2(pf_done_s2),
       .pf_err_s2(pf_err_s2),
@@ -726,19 +652,16 @@ module lnd_tag_pipe
   );
 
   assign reject_s2 = valid_s2_q && !accept_s2;
+
+  // Give the eviction buffer a line that does not depend on the decision: the
+  // slot's own line for a write around the cache, else the victim or walked line
+  assign tag_evict_alloc_s2.line_addr = own_line_s2_q ? slot_s2_q.hdr.line_addr : evict_line_s2;
+  assign tag_evict_alloc_s2.partial = own_line_s2_q && !full_line_s2_q;
   assign rsp_s2 = read_s2;
 
-  // Read the line buffer for an install or a non-allocating replay
-  assign tag_mshr_read_idx_s2 = slot_s2_q.mshr;
+  // Give a write its data for an MSHR merge or allocation
   assign tag_mshr_wdata_s2 = slot_data_s2_q.data;
   assign tag_mshr_wstrb_s2 = slot_data_s2_q.strb;
-
-  always_comb begin
-    data_s3_d = slot_data_s2_q;
-    if (is_install_s2 || (is_replay_s2 && slot_s2_q.buffered)) begin
-      data_s3_d.data = mshr_tag_read_data_s2;
-    end
-  end
 
   // Commit or rewind the queue of a port slot
   always_comb begin
@@ -801,11 +724,14 @@ module lnd_tag_pipe
   assign tag_pf_pop = is_prefill_s2 && accept_s2;
   assign tag_mshr_credit_ok = credit_ok_q;
 
-  // A walk slot refused an eviction entry for a dirty line claims the next one
+  // A walk slot refused an eviction entry for a dirty line claims the next one.
+  // The claim ends when a walk slot takes an entry, or when a later visit finds
+  // nothing left to write back. A first visit of a set without dirty lines
+  // leaves it, so that the walk keeps its turn while it passes clean sets.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_claim_q <= 1'b0;
-    end else if (is_walk_s2) begin
+    end else if (is_walk_s2 && ((walk_dirty_s2_q != '0) || slot_s2_q.again)) begin
       walk_claim_q <= (walk_left_s2 != '0) && !tag_evict_alloc_valid_s2;
     end
   end
@@ -825,14 +751,6 @@ module lnd_tag_pipe
     end
   end
 
-  // Compare every candidate's set with the S2 set, then take the winner's
-  always_comb begin
-    fwd_hit_s0 = 1'b0;
-    for (int src = 0; src < NumSources; src++) begin
-      fwd_hit_s0 = fwd_hit_s0 || (gnt_s0[src] && (src_set_s0[src] == set_s2));
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fwd_hit_q <= 1'b0;
@@ -841,52 +759,31 @@ module lnd_tag_pipe
     end
   end
 
-  // Register the walk result, the prefill outcome and the counter events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_rsp_valid_q <= 1'b0;
-      pf_done_valid_q  <= 1'b0;
-      hit_valid_q      <= 1'b0;
-      inc_valid_q      <= 1'b0;
-      dec_ways_q       <= '0;
-    end else begin
-      walk_rsp_valid_q <= is_walk_s2;
-      pf_done_valid_q  <= pf_done_s2;
-      hit_valid_q      <= hit_served_s2;
-      inc_valid_q      <= count_inc_s2;
-      dec_ways_q       <= count_dec_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (is_walk_s2) begin
-      walk_rsp_q.set        <= set_s2;
-      walk_rsp_q.dirty_left <= walk_left_s2;
-    end
-    if (pf_done_s2) begin
-      pf_done_err_q <= pf_err_s2;
-    end
-    if (hit_served_s2) begin
-      hit_part_q <= slot_s2_q.hdr.part;
-    end
-    if (count_inc_s2) begin
-      inc_part_q <= slot_s2_q.hdr.part;
-    end
-    if (count_dec_s2 != '0) begin
-      dec_owner_q <= owners_s2_q;
-    end
-  end
-
-  assign tag_walk_rsp_valid = walk_rsp_valid_q;
-  assign tag_walk_rsp = walk_rsp_q;
-  assign tag_pf_done_valid = pf_done_valid_q;
-  assign tag_pf_done_err = pf_done_err_q;
-  assign tag_count_hit_valid = hit_valid_q;
-  assign tag_count_hit_part = hit_part_q;
-  assign tag_count_inc_valid = inc_valid_q;
-  assign tag_count_inc_part = inc_part_q;
-  assign tag_count_dec_ways = dec_ways_q;
-  assign tag_count_dec_owner = dec_owner_q;
+  // Report walk results, finished prefills and counter events
+  lnd_tag_pipe_report u_report (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pipe_report_walk_s2     (is_walk_s2),
+      .pipe_report_set_s2      (set_s2),
+      .pipe_report_walk_left_s2(walk_left_s2),
+      .pipe_report_pf_done_s2  (pf_done_s2),
+      .pipe_report_pf_err_s2   (pf_err_s2),
+      .pipe_report_hit_s2      (hit_served_s2),
+      .pipe_report_inc_s2      (count_inc_s2),
+      .pipe_report_part_s2     (slot_s2_q.hdr.part),
+      .pipe_report_dec_s2      (count_dec_s2),
+      .pipe_report_owner_s2    (owners_s2_q),
+      .tag_walk_rsp_valid      (tag_walk_rsp_valid),
+      .tag_walk_rsp            (tag_walk_rsp),
+      .tag_pf_done_valid       (tag_pf_done_valid),
+      .tag_pf_done_err         (tag_pf_done_err),
+      .tag_count_hit_valid     (tag_count_hit_valid),
+      .tag_count_hit_part      (tag_count_hit_part),
+      .tag_count_inc_valid     (tag_count_inc_valid),
+      .tag_count_inc_part      (tag_count_inc_part),
+      .tag_count_dec_ways      (tag_count_dec_ways),
+      .tag_count_dec_owner     (tag_count_dec_owner)
+  );
 
   // Track partial writes on their way to the S6 write
   assign rmw_valid[0] = valid_s1_q && (slot_s1_q.kind == SlotPort) && slot_s1_q.hdr.write &&
@@ -903,7 +800,7 @@ module lnd_tag_pipe
       .rst_n                  (rst_n),
       .pipe_data_valid_s2     (valid_s2_q && accept_s2),
       .pipe_data_op_s2        (data_op_s2),
-      .pipe_data_line_s2      (data_s3_d),
+      .pipe_data_line_s2      (slot_data_s2_q),
       .tag_data_req_valid_s3  (tag_data_req_valid_s3),
       .tag_data_req_s3        (tag_data_req_s3),
       .tag_data_wr_valid_s6   (tag_data_wr_valid_s6),

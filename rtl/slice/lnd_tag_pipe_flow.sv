@@ -65,6 +65,8 @@ module lnd_tag_pipe_flow
   logic [NumPorts-1:0] wait_evict_q;
   logic pf_wait_mshr_q;
   logic pf_wait_evict_q;
+  logic next_holder_valid;
+  port_idx_t next_holder_port;
   credit_t [NumPorts-1:0] give_q;
   logic [NumSources-1:0][NumPorts-1:0] src_take_one_s0;
   logic [NumSources-1:0][NumPorts-1:0] src_take_two_s0;
@@ -120,14 +122,31 @@ module lnd_tag_pipe_flow
   end
 
   // The oldest request rejected for want of an MSHR or eviction entry holds the
-  // next one freed until it passes S2
+  // next one freed until it passes S2. It then hands the claim on to the next
+  // queue in turn that waits for a pool, so that a queue whose requests follow
+  // each other closely cannot take every entry that frees.
+  always_comb begin
+    next_holder_valid = 1'b0;
+    next_holder_port  = holder_port_q;
+    for (int step = 1; step < NumPorts; step++) begin
+      port_idx_t candidate;
+      candidate = holder_port_q + port_idx_t'(step);
+      if (!next_holder_valid && (wait_mshr_q[candidate] || wait_evict_q[candidate])) begin
+        next_holder_valid = 1'b1;
+        next_holder_port  = candidate;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       holder_valid_q <= 1'b0;
       holder_port_q  <= '0;
     end else begin
-      if (pipe_flow_port_slot_s2 && pipe_flow_accept_s2 && holder_valid_q && (holder_port_q == pipe_flow_port_s2)) begin
-        holder_valid_q <= 1'b0;
+      if (pipe_flow_port_slot_s2 && pipe_flow_accept_s2 && holder_valid_q &&
+          (holder_port_q == pipe_flow_port_s2)) begin
+        holder_valid_q <= next_holder_valid;
+        holder_port_q  <= next_holder_port;
       end else if (pipe_flow_port_slot_s2 && pipe_flow_pool_reject_s2 && !holder_valid_q) begin
         holder_valid_q <= 1'b1;
         holder_port_q  <= pipe_flow_port_s2;
