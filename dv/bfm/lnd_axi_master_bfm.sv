@@ -141,6 +141,7 @@ module lnd_axi_master_bfm #(
   int cfg_id_max = 15;
   logic [7:0] cfg_parts = 8'h01;
   int cfg_stash_pct = 0;
+  int cfg_stash_full_pct = 75;
   int cfg_consume_pct = 0;
 
   // Bookkeeping
@@ -155,6 +156,8 @@ module lnd_axi_master_bfm #(
   longint r_beats = 0;
   longint w_beats = 0;
   longint lines_done = 0;
+  longint stash_full_bursts = 0;
+  longint consume_bursts = 0;
   int check_fails = 0;
   longint last_progress = 0;
   burst_c pool[int];
@@ -459,6 +462,7 @@ module lnd_axi_master_bfm #(
     user_t user;
     id_t id;
     int handle;
+    int full_lines;
     burst_c b;
 
     // Choose kind, size and length
@@ -514,13 +518,34 @@ module lnd_axi_master_bfm #(
     user = user_t'(part);
     if (write && $urandom_range(99) < cfg_stash_pct) user[3] = 1'b1;
     if (!write && $urandom_range(99) < cfg_consume_pct) user[4] = 1'b1;
+
+    // Most stash writes cover whole lines: full beats from a line boundary, one to four lines
+    full_lines = 0;
+    if (user[3] && $urandom_range(99) < cfg_stash_full_pct) begin
+      full_lines = $urandom_range(4, 1);
+      first = (base + (addr_t'({$urandom(), $urandom()}) % span)) & ~addr_t'(LineBytes - 1);
+      while (full_lines > 1 &&
+             ((first + addr_t'(full_lines * LineBytes) - 1) / PageBytes != first / PageBytes ||
+              first + addr_t'(full_lines * LineBytes) > base + span)) begin
+        full_lines--;
+      end
+      if (first < base || first + LineBytes > base + span) full_lines = 0;
+      if (full_lines > 0) begin
+        kind = BurstIncr;
+        size = MaxSize;
+        len  = full_lines * LineBytes / StrbWidth - 1;
+        addr = first;
+        stash_full_bursts++;
+      end
+    end
+    if (user[4]) consume_bursts++;
     handle = new_burst(write, id_t'($urandom_range(cfg_id_max, cfg_id_min)), addr, len, size, kind,
                        user);
     b = pool[handle];
     b.lock = ($urandom_range(99) < cfg_lock_pct);
 
     // Thin out the strobes of some beats
-    if (write) begin
+    if (write && full_lines == 0) begin
       foreach (b.strb[beat]) begin
         if ($urandom_range(99) < cfg_partial_strb_pct) begin
           b.strb[beat] = b.beat_lanes[beat] & strb_t'({$urandom(), $urandom()});

@@ -160,6 +160,9 @@ package lnd_ref_model_pkg;
     line_strb_t alive;
     int unsigned owner_read;
 
+    // Records that line order puts after this one, beyond what time and streams say
+    lnd_wr_rec precedes[$];
+
     // Later DRAM contents that a dropped line may also read back as
     line_data_t alt_data[$];
     line_strb_t alt_strb[$];
@@ -190,6 +193,7 @@ package lnd_ref_model_pkg;
     bit consume;
     lnd_wr_rec drop;
     line_strb_t checked;
+    line_data_t returned;
   endclass
 
   // Values a completed read returned, which later ordered reads must not go behind
@@ -279,6 +283,16 @@ package lnd_ref_model_pkg;
     line_strb_t search_used_pending;
     int unsigned choices_limit = 32;
 
+    // Writes set seen (1) or not seen (-1) before a search, and a write whose successors no byte
+    // may come from
+    int search_preset[$];
+    lnd_wr_rec search_exclude_after;
+
+    // Writes that a consume-once read placed before its drop, after it, or left open
+    int unsigned drop_orders_before;
+    int unsigned drop_orders_after;
+    int unsigned drop_orders_open;
+
     // Configuration state
     part_masks_t epoch_masks[$];
     cycle_t epoch_start[$];
@@ -326,6 +340,7 @@ package lnd_ref_model_pkg;
 
     function bit rec_before_rec(lnd_wr_rec first, lnd_wr_rec second);
       if (first.done && first.complete < second.issue) return 1'b1;
+      foreach (first.precedes[index]) if (first.precedes[index] == second) return 1'b1;
       return first.stream >= 0 && first.stream == second.stream && first.seq < second.seq;
     endfunction
 
@@ -439,6 +454,7 @@ package lnd_ref_model_pkg;
     function void cache_reset(cycle_t now);
       foreach (image.lines[line]) init_lines[line] = image.lines[line];
       hist.delete();
+      obligations.delete();
       reads.delete();
       writes.delete();
       txns.delete();
@@ -484,6 +500,14 @@ package lnd_ref_model_pkg;
       writes.delete(handle);
       note_time(now);
       prune(rec.line);
+    endfunction
+
+    // Bits of a cached line changed in the data array: from now on the line holds these bytes,
+    // and a write-back carries them to DRAM
+    function void stored_bytes(line_addr_t line, line_data_t data, line_strb_t strb, cycle_t now);
+      int unsigned handle;
+      handle = write_issue(line, data, strb, now);
+      write_complete(handle, now);
     endfunction
 
     // Reads
@@ -680,6 +704,9 @@ package lnd_ref_model_pkg;
         end
       end
       read.checked |= strb;
+      for (int index = 0; index < LineBytes; index++) begin
+        if (strb[index]) read.returned[index*8+:8] = data[index*8+:8];
+      end
       lh.floors.push_back(floor);
       while (lh.floors.size() > floor_limit) void'(lh.floors.pop_front());
       return ok;
@@ -729,6 +756,12 @@ package lnd_ref_model_pkg;
 
     // Whether a byte may take a source while the writes in the active set are seen
     function bit source_fits(int index, lnd_wr_rec source, bit pending);
+      if (search_exclude_after != null && source != null && source != search_exclude_after &&
+          rec_before_rec(
+              search_exclude_after, source
+          )) begin
+        return 1'b0;
+      end
       if (source != null && source.kind == RecWrite && !pending) begin
         bit active;
         active = 1'b0;
@@ -895,7 +928,9 @@ package lnd_ref_model_pkg;
 
       // Settle the writes that need no branch
       search_fixed.delete();
-      for (int slot = 0; slot < count; slot++) search_fixed.push_back(0);
+      for (int slot = 0; slot < count; slot++) begin
+        search_fixed.push_back(slot < search_preset.size() ? search_preset[slot] : 0);
+      end
       if (!settle_writes(use_pending)) return 1'b0;
 
       // Check the bytes that depend on no write
@@ -1056,6 +1091,91 @@ package lnd_ref_model_pkg;
       for (int index = 0; index < LineBytes; index++) if (strb[index]) bytes_skipped++;
     endfunction
 
+    // Whether a consume-once read's bytes fit a line order with the write before it (seen) or
+    // after it (the write, everything after it and every byte it gave unseen)
+    function bit drop_order_fits(lnd_rd_rec read, cycle_t now, lnd_wr_rec write, bit seen_first);
+      lnd_line_hist lh;
+      bit found;
+      bit undecided;
+      int slot;
+      lh = line_hist(read.line);
+      search_strb = read.checked;
+      for (int index = 0; index < LineBytes; index++) begin
+        search_bytes[index] = null;
+        if (search_strb[index]) begin
+          search_bytes[index] = collect_sources(lh, read, now, index, read.returned[index*8+:8]);
+        end
+      end
+
+      // Collect the writes some byte may come from, and the write itself
+      search_writes.delete();
+      for (int index = 0; index < LineBytes; index++) begin
+        if (!search_strb[index]) continue;
+        foreach (search_bytes[index].recs[cand]) begin
+          lnd_wr_rec rec;
+          bit known;
+          rec = search_bytes[index].recs[cand];
+          if (rec == null || rec.kind != RecWrite || search_bytes[index].pending[cand]) continue;
+          known = 1'b0;
+          foreach (search_writes[other]) if (search_writes[other] == rec) known = 1'b1;
+          if (!known) search_writes.push_back(rec);
+        end
+      end
+      slot = -1;
+      foreach (search_writes[other]) if (search_writes[other] == write) slot = other;
+      if (slot < 0) begin
+        slot = search_writes.size();
+        search_writes.push_back(write);
+      end
+
+      // Preset the write, and for the order after it, every write it precedes
+      search_preset.delete();
+      foreach (search_writes[other]) begin
+        if (other == slot) search_preset.push_back(seen_first ? 1 : -1);
+        else if (!seen_first && rec_before_rec(write, search_writes[other]))
+          search_preset.push_back(-1);
+        else search_preset.push_back(0);
+      end
+      search_exclude_after = seen_first ? null : write;
+      found = find_consistent(1'b0, undecided);
+      if (!found && !undecided) found = find_consistent(1'b1, undecided);
+      search_preset.delete();
+      search_exclude_after = null;
+      return found || undecided;
+    endfunction
+
+    // A consume-once read fixes where each write that overlapped it falls: one it saw whole
+    // precedes the drop and is dropped with it, one it cannot have seen follows the drop and stays
+    function void order_around_drop(lnd_rd_rec read, cycle_t now);
+      lnd_line_hist lh;
+      lnd_wr_rec overlapping[$];
+      if (read.checked == '0) return;
+      lh = line_hist(read.line);
+      foreach (lh.recs[index]) begin
+        lnd_wr_rec rec;
+        rec = lh.recs[index];
+        if (rec.kind != RecWrite || (rec.done && rec.error)) continue;
+        if (rec_before_read(rec, read) || read_before_rec(read, now, rec)) continue;
+        if ((rec.strb & read.checked) == '0) continue;
+        overlapping.push_back(rec);
+      end
+      foreach (overlapping[index]) begin
+        bit can_before;
+        bit can_after;
+        can_before = drop_order_fits(read, now, overlapping[index], 1'b1);
+        can_after  = drop_order_fits(read, now, overlapping[index], 1'b0);
+        if (can_before && !can_after) begin
+          overlapping[index].precedes.push_back(read.drop);
+          drop_orders_before++;
+        end else if (can_after && !can_before) begin
+          read.drop.precedes.push_back(overlapping[index]);
+          drop_orders_after++;
+        end else begin
+          drop_orders_open++;
+        end
+      end
+    endfunction
+
     // End of a read; a consume-once read drops its line here
     function void read_complete(int unsigned handle, cycle_t now);
       lnd_rd_rec read;
@@ -1065,6 +1185,7 @@ package lnd_ref_model_pkg;
       end
       read = reads[handle];
       if (read.drop != null) begin
+        order_around_drop(read, now);
         read.drop.done = 1'b1;
         read.drop.complete = now;
       end

@@ -413,6 +413,57 @@ module tb_ref_model;
     model.check_obligations(40_000, 100);
     expect_errors("ordered read goes back to a pending write-back", base_errors, 1);
 
+    // A write overlapping a consume-once read precedes the drop when the read saw it and follows
+    // it otherwise; a read that did not return the write's bytes leaves both orders open
+    for (int variant = 0; variant < 6; variant++) begin
+      line_data_t dirty, returned, later;
+      line_strb_t seen;
+      line = 34'h2_0200 + 34'(variant);
+      dirty = {LineBytes{8'h3C}};
+      w1 = model.write_issue(line, dirty, '1, 500);
+      model.write_complete(w1, 501);
+      c1 = model.read_issue(line, 504, 60 + variant, 1'b1);
+      w2 = model.write_issue(line, byte_line(0, 8'hA5), byte_strb(0), 505, 70 + variant);
+      returned = dirty;
+      if (variant < 2) returned[7:0] = 8'hA5;
+      seen = variant < 4 ? '1 : ~byte_strb(0);
+      void'(model.read_check(c1, seen, returned, 508));
+      model.read_complete(c1, 508);
+      model.write_complete(w2, 509);
+      later = dram_pattern_line(line);
+      if (variant % 2 == 1) later[7:0] = 8'hA5;
+      base_errors = model.errors;
+      r1 = model.read_issue(line, 520);
+      void'(model.read_check(r1, '1, later, 521));
+      model.read_complete(r1, 521);
+      model.check_obligations(100_000, 100);
+      case (variant)
+        0: expect_errors("consume-once saw the write, DRAM after it", base_errors, 0);
+        1: expect_errors("consume-once saw the write, the write after it", base_errors, 1);
+        2: expect_errors("consume-once missed the write, DRAM after it", base_errors, 1);
+        3: expect_errors("consume-once missed the write, the write after it", base_errors, 0);
+        4: expect_errors("write outside the consume-once bytes, DRAM after it", base_errors, 0);
+        default:
+        expect_errors("write outside the consume-once bytes, the write after it", base_errors, 0);
+      endcase
+    end
+
+    // Bits changed in the data array are what the line holds from then on
+    line = 34'h2_0240;
+    w1   = model.write_issue(line, byte_line(2, 8'h81), byte_strb(2), 530);
+    model.write_complete(w1, 531);
+    model.stored_bytes(line, byte_line(2, 8'h85), byte_strb(2), 540);
+    base_errors = model.errors;
+    r1 = model.read_issue(line, 541);
+    void'(model.read_check(r1, byte_strb(2), byte_line(2, 8'h85), 542));
+    model.read_complete(r1, 542);
+    expect_errors("changed stored bits read back", base_errors, 0);
+    base_errors = model.errors;
+    r1 = model.read_issue(line, 543);
+    void'(model.read_check(r1, byte_strb(2), byte_line(2, 8'h81), 544));
+    model.read_complete(r1, 544);
+    expect_errors("bytes from before the change", base_errors, 1);
+
     // Epochs and allocation
     masks = '1;
     masks[2] = 16'h000F;

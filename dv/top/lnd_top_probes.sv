@@ -14,6 +14,14 @@
    && tb_top.u_dut.g_slice[s].u_slice.u_tag_pipe.tag_mshr_op_s2.allocating)
 `define LND_PROBE_ALLOC_WAY(s) tb_top.u_dut.g_slice[s].u_slice.u_tag_pipe.tag_mshr_op_s2.way
 `define LND_PROBE_ALLOC_MASK(s) tb_top.u_dut.g_slice[s].u_slice.u_tag_pipe.slot_s2_q.hdr.mask
+//   Line of that allocation and whether its MSHR was allocated by a prefill
+`define LND_PROBE_ALLOC_LINE(s) tb_top.u_dut.g_slice[s].u_slice.u_tag_pipe.tag_mshr_op_s2.line_addr
+`define LND_PROBE_ALLOC_PREFILL(s) \
+  tb_top.u_dut.g_slice[s].u_slice.u_tag_pipe.tag_mshr_op_s2.target.prefill
+//   Prefill lines and active masks, in the shared path list
+`ifndef LND_PROBE_PF_VALID
+`include "lnd_probe_paths.svh"
+`endif
 
 module lnd_top_probes
   import lnd_pkg::*;
@@ -77,6 +85,23 @@ module lnd_top_probes
   logic [NumSlices-1:0] alloc_valid;
   way_idx_t alloc_way[NumSlices];
   way_mask_t alloc_mask[NumSlices];
+  line_addr_t alloc_line[NumSlices];
+  logic [NumSlices-1:0] alloc_prefill;
+  logic [NumSlices-1:0] pf_valid;
+  logic [NumSlices-1:0] pf_ready;
+  pf_req_t pf_req[NumSlices];
+  part_masks_t active_masks;
+
+  // Prefill lines: sends, the masks sent with and not yet allocated, and the lines that the
+  // tests' descriptors must send (count) or must not send (negative)
+  longint pf_sent = 0;
+  longint pf_sent_slice[NumSlices];
+  longint pf_allocations = 0;
+  longint pf_first_send = -1;
+  bit pf_check_epochs = 1'b0;
+  way_mask_t pf_sent_masks[line_addr_t][$];
+  int pf_expected[line_addr_t];
+  part_id_t pf_expected_part[line_addr_t];
 
 `ifdef LND_TOP_PROBES
   assign connected = 1'b1;
@@ -87,14 +112,24 @@ module lnd_top_probes
     assign req_flit[p]  = `LND_PROBE_REQ_FLIT(p);
   end
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice_probe
-    assign alloc_valid[s] = `LND_PROBE_ALLOC_VALID(s);
-    assign alloc_way[s]   = `LND_PROBE_ALLOC_WAY(s);
-    assign alloc_mask[s]  = `LND_PROBE_ALLOC_MASK(s);
+    assign alloc_valid[s]   = `LND_PROBE_ALLOC_VALID(s);
+    assign alloc_way[s]     = `LND_PROBE_ALLOC_WAY(s);
+    assign alloc_mask[s]    = `LND_PROBE_ALLOC_MASK(s);
+    assign alloc_line[s]    = `LND_PROBE_ALLOC_LINE(s);
+    assign alloc_prefill[s] = `LND_PROBE_ALLOC_PREFILL(s);
+    assign pf_valid[s]      = `LND_PROBE_PF_VALID(s);
+    assign pf_ready[s]      = `LND_PROBE_PF_READY(s);
+    assign pf_req[s]        = `LND_PROBE_PF_REQ(s);
   end
+  assign active_masks = `LND_PROBE_ACTIVE_MASKS;
 `else
-  assign connected   = 1'b0;
-  assign req_valid   = '0;
-  assign alloc_valid = '0;
+  assign connected     = 1'b0;
+  assign req_valid     = '0;
+  assign alloc_valid   = '0;
+  assign alloc_prefill = '0;
+  assign pf_valid      = '0;
+  assign pf_ready      = '0;
+  assign active_masks  = '0;
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_idle
     assign req_slice[p] = '0;
     assign req_ready[p] = '0;
@@ -103,6 +138,8 @@ module lnd_top_probes
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice_idle
     assign alloc_way[s]  = '0;
     assign alloc_mask[s] = '0;
+    assign alloc_line[s] = '0;
+    assign pf_req[s]     = '0;
   end
 `endif
 
@@ -305,6 +342,99 @@ module lnd_top_probes
     close_done(port, write);
   endfunction
 
+  // Lines of a descriptor that must each be sent once, or never when sends is clear
+  function automatic void pf_expect(line_addr_t base, int lines, part_id_t part, bit sends);
+    for (int index = 0; index < lines; index++) begin
+      line_addr_t line;
+      line = base + line_addr_t'(index);
+      if (!pf_expected.exists(line)) pf_expected[line] = 0;
+      if (sends) pf_expected[line]++;
+      else pf_expected[line] = -1;
+      pf_expected_part[line] = part;
+    end
+  endfunction
+
+  // A prefill line handshaken into slice s: its slice, its partition, and the active mask of
+  // this cycle, which is also the mask of the model's epoch when the test keeps the model's
+  // epochs
+  function automatic void take_prefill(int slice, pf_req_t req);
+    string where;
+    where = $sformatf("prefill line %h into slice %0d", req.line_addr, slice);
+    pf_sent++;
+    pf_sent_slice[slice]++;
+    if (pf_first_send < 0) pf_first_send = cycle;
+    if (slice_of(req.line_addr) != slice_idx_t'(slice))
+      fail($sformatf("%s of slice %0d", where, slice_of(req.line_addr)));
+    if (req.mask != active_masks[req.part]) begin
+      fail($sformatf(
+           "%s carries mask %h, partition %0d has active mask %h",
+           where,
+           req.mask,
+           req.part,
+           active_masks[req.part]
+           ));
+    end
+    if (pf_check_epochs && model != null && req.mask != model.mask_at(
+            req.part, cycle_t'(cycle)
+        )) begin
+      fail($sformatf(
+           "%s carries mask %h, the epoch of its send cycle gives %h",
+           where,
+           req.mask,
+           model.mask_at(
+               req.part, cycle_t'(cycle)
+           )
+           ));
+    end
+    if (req.mask == '0) fail($sformatf("%s sent with an empty mask", where));
+    if (pf_expected.exists(req.line_addr)) begin
+      if (pf_expected[req.line_addr] <= 0)
+        fail($sformatf("%s sent more often than described", where));
+      else pf_expected[req.line_addr]--;
+      if (pf_expected_part[req.line_addr] != req.part) begin
+        fail($sformatf(
+             "%s carries partition %0d, its descriptor %0d",
+             where,
+             req.part,
+             pf_expected_part[req.line_addr]
+             ));
+      end
+    end
+    pf_sent_masks[req.line_addr].push_back(req.mask);
+  endfunction
+
+  // A prefill allocation chooses a way inside a mask its line was sent with
+  function automatic void take_prefill_allocation(int slice, line_addr_t line, way_idx_t way);
+    bit found;
+    int match;
+    way_mask_t masks[$];
+    pf_allocations++;
+    match = -1;
+    if (pf_sent_masks.exists(line)) masks = pf_sent_masks[line];
+    foreach (masks[index]) if (match < 0 && masks[index][way]) match = index;
+    found = match >= 0;
+    if (found) begin
+      masks.delete(match);
+      pf_sent_masks[line] = masks;
+    end
+    if (!found) begin
+      fail($sformatf(
+           "prefill allocation of line %h in slice %0d way %0d, outside every mask the line was sent with",
+           line,
+           slice,
+           way
+           ));
+    end
+  endfunction
+
+  // Descriptor lines still owed a send
+  function automatic int pf_unsent();
+    int count;
+    count = 0;
+    foreach (pf_expected[line]) if (pf_expected[line] > 0) count += pf_expected[line];
+    return count;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NumPorts; p++) begin
@@ -312,6 +442,10 @@ module lnd_top_probes
         write_txns[p].delete();
         request_flits[p] = 0;
       end
+      pf_sent_masks.delete();
+      pf_expected.delete();
+      pf_expected_part.delete();
+      pf_first_send = -1;
     end else if (model != null) begin
       for (int p = 0; p < NumPorts; p++) begin
 
@@ -345,11 +479,17 @@ module lnd_top_probes
         if (req_valid[p] && req_ready[p][req_slice[p]]) take_flit(p, req_flit[p]);
       end
 
-      // Victims inside the mask of their request
+      // Prefill lines carry the active mask of their send cycle
+      for (int s = 0; s < NumSlices; s++) begin
+        if (pf_valid[s] && pf_ready[s]) take_prefill(s, pf_req[s]);
+      end
+
+      // Victims inside the mask of their request, and a prefill's inside the mask it was sent with
       for (int s = 0; s < NumSlices; s++) begin
         if (alloc_valid[s]) begin
           allocations++;
           model.check_alloc(alloc_mask[s], alloc_way[s], $sformatf("slice %0d", s));
+          if (alloc_prefill[s]) take_prefill_allocation(s, alloc_line[s], alloc_way[s]);
         end
       end
     end
@@ -363,6 +503,10 @@ module lnd_top_probes
     end
     $display("probe: %0d transactions, %0d line requests, %0d allocations checked", transactions,
              line_requests, allocations);
+    $display("probe: %0d prefill lines sent, %0d prefill allocations checked", pf_sent,
+             pf_allocations);
+    if (pf_unsent() != 0) fail($sformatf("%0d described prefill lines never sent", pf_unsent()));
+    if (pf_allocations > pf_sent) fail("more prefill allocations than prefill lines sent");
     if (transactions > 0 && line_requests == 0) fail("no line request seen on any request link");
     for (int p = 0; p < NumPorts; p++) begin
       close_done(p, 1'b0);

@@ -17,20 +17,63 @@ module tb_top #(
   localparam logic [ApbAddrWidth-1:0] RegVersion = 12'h004;
   localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h008;
   localparam logic [ApbAddrWidth-1:0] RegCommitCtrl = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] RegShadowReclaim = 12'h014;
   localparam logic [ApbAddrWidth-1:0] RegIrqStatus = 12'h020;
   localparam logic [ApbAddrWidth-1:0] RegIrqEnable = 12'h024;
   localparam logic [ApbAddrWidth-1:0] RegWbErrAddrLo = 12'h030;
   localparam logic [ApbAddrWidth-1:0] RegWbErrAddrHi = 12'h034;
   localparam logic [ApbAddrWidth-1:0] RegWbErrCount = 12'h038;
   localparam logic [ApbAddrWidth-1:0] RegShadowMask0 = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] RegMaintCmd = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] RegMaintLoLo = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] RegMaintLoHi = 12'h068;
+  localparam logic [ApbAddrWidth-1:0] RegMaintHiLo = 12'h06C;
+  localparam logic [ApbAddrWidth-1:0] RegMaintHiHi = 12'h070;
+  localparam logic [ApbAddrWidth-1:0] RegPfBaseLo = 12'h074;
+  localparam logic [ApbAddrWidth-1:0] RegPfBaseHi = 12'h078;
+  localparam logic [ApbAddrWidth-1:0] RegPfCtrl = 12'h07C;
   localparam logic [ApbAddrWidth-1:0] RegActiveMask0 = 12'h080;
+  localparam logic [ApbAddrWidth-1:0] RegEccErrAddrLo = 12'h0C0;
+  localparam logic [ApbAddrWidth-1:0] RegEccErrAddrHi = 12'h0C4;
+  localparam logic [ApbAddrWidth-1:0] RegEccErrCount = 12'h0C8;
+  localparam logic [ApbAddrWidth-1:0] RegEccCorrCount = 12'h0CC;
+  localparam logic [ApbAddrWidth-1:0] RegCounterCtrl = 12'h0D0;
+  localparam logic [ApbAddrWidth-1:0] RegOccupancy0 = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] RegHitCount0 = 12'h120;
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4C4E_4459;
-  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0002_0000;
   localparam logic [ApbDataWidth-1:0] CommitArm = 32'h1;
   localparam logic [ApbDataWidth-1:0] CommitNow = 32'h2;
+  localparam logic [ApbDataWidth-1:0] ClearHits = 32'h1;
+  localparam logic [ApbDataWidth-1:0] ClearCorr = 32'h2;
   localparam int StatusClearDoneBit = 0;
+  localparam int StatusMaintBusyBit = 1;
+  localparam int StatusPrefillBusyBit = 2;
+  localparam int StatusPrefillFullBit = 3;
   localparam int IrqCommitDoneBit = 0;
   localparam int IrqWbErrBit = 1;
+  localparam int IrqMaintDoneBit = 2;
+  localparam int IrqMaintErrBit = 3;
+  localparam int IrqReclaimDoneBit = 4;
+  localparam int IrqPrefillDoneBit = 5;
+  localparam int IrqPrefillErrBit = 6;
+  localparam int IrqEccErrBit = 7;
+  localparam int EccKindLsb = 16;
+  localparam int PfPartLsb = 16;
+
+  // Partition numbers the tests use
+  localparam int PartAll = 0;
+  localparam int PartLow = 1;
+  localparam int PartHigh = 2;
+  localparam int PartWide = 3;
+  localparam int PartUpper = 4;
+  localparam int PartOne = 5;
+  localparam int PartEmpty = 7;
+
+  // Data array layout: four banks by set, one column RAM per 64-bit granule holding data and
+  // check bits
+  localparam int DataBanks = 4;
+  localparam int CodeBits = 72;
 
   logic                                             clk;
   logic                                             rst_n;
@@ -433,6 +476,17 @@ module tb_top #(
         passed, failed);
   endfunction
 
+  // Bursts with the stash bit over whole lines and consume-once reads issued by random traffic
+  function automatic longint stash_bursts();
+    return g_port[0].u_master.stash_full_bursts + g_port[1].u_master.stash_full_bursts +
+        g_port[2].u_master.stash_full_bursts + g_port[3].u_master.stash_full_bursts;
+  endfunction
+
+  function automatic longint consume_bursts();
+    return g_port[0].u_master.consume_bursts + g_port[1].u_master.consume_bursts +
+        g_port[2].u_master.consume_bursts + g_port[3].u_master.consume_bursts;
+  endfunction
+
   // Address of a line in a given slice, set and tag
   function automatic logic [AddrWidth-1:0] line_address(int slice, int set, longint tag);
     logic [AddrWidth-1:0] address;
@@ -565,6 +619,14 @@ module tb_top #(
   ))
   else $error("master-side control output unknown");
 
+  // A reset can fall and rise between two clock edges. Handshake attempts that span such a pulse
+  // are dropped, because every transfer in flight is abandoned at reset.
+  logic reset_in_cycle;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_in_cycle <= 1'b1;
+    else reset_in_cycle <= 1'b0;
+  end
+
   // Memory side always takes R and B
   assert property (@(posedge clk) disable iff (!rst_n) (m_axi_rvalid & ~m_axi_rready) == '0)
   else $error("RREADY low on a master port with RVALID high");
@@ -573,12 +635,12 @@ module tb_top #(
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_slave_rules
     // Responses held until taken
-    assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid[p] && !s_axi_rready[p] |=>
+    assert property (@(posedge clk) disable iff (!rst_n || reset_in_cycle) s_axi_rvalid[p] && !s_axi_rready[p] |=>
                      s_axi_rvalid[p] && $stable(
         {s_axi_rid[p], s_axi_rresp[p], s_axi_rlast[p], s_axi_rdata[p]}
     ))
     else $error("port %0d R changed while waiting", p);
-    assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid[p] && !s_axi_bready[p] |=>
+    assert property (@(posedge clk) disable iff (!rst_n || reset_in_cycle) s_axi_bvalid[p] && !s_axi_bready[p] |=>
                      s_axi_bvalid[p] && $stable(
         {s_axi_bid[p], s_axi_bresp[p]}
     ))
@@ -593,17 +655,17 @@ module tb_top #(
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_master_rules
     // Requests held until taken
-    assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid[s] && !m_axi_arready[s] |=>
+    assert property (@(posedge clk) disable iff (!rst_n || reset_in_cycle) m_axi_arvalid[s] && !m_axi_arready[s] |=>
                      m_axi_arvalid[s] && $stable(
         {m_axi_arid[s], m_axi_araddr[s]}
     ))
     else $error("slice %0d AR changed while waiting", s);
-    assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid[s] && !m_axi_awready[s] |=>
+    assert property (@(posedge clk) disable iff (!rst_n || reset_in_cycle) m_axi_awvalid[s] && !m_axi_awready[s] |=>
                      m_axi_awvalid[s] && $stable(
         {m_axi_awid[s], m_axi_awaddr[s]}
     ))
     else $error("slice %0d AW changed while waiting", s);
-    assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid[s] && !m_axi_wready[s] |=>
+    assert property (@(posedge clk) disable iff (!rst_n || reset_in_cycle) m_axi_wvalid[s] && !m_axi_wready[s] |=>
                      m_axi_wvalid[s] && $stable(
         {m_axi_wdata[s], m_axi_wstrb[s], m_axi_wlast[s]}
     ))
@@ -644,11 +706,12 @@ module tb_top #(
     end
   end
 
-  // Longest wait of an offered AR or AW on any port since the last clear
+  // Longest wait of an offered AR or AW on any port since the last clear, and on each channel
   longint addr_wait_run[2*NumPorts];
   longint addr_wait_max = 0;
   int addr_wait_where = -1;
   longint addr_wait_end = 0;
+  longint addr_wait_channel_max[2*NumPorts];
   always @(posedge clk) begin
     for (int index = 0; index < 2 * NumPorts; index++) begin
       logic valid;
@@ -659,6 +722,9 @@ module tb_top #(
         addr_wait_run[index] = 0;
       end else begin
         addr_wait_run[index]++;
+        if (addr_wait_run[index] > addr_wait_channel_max[index]) begin
+          addr_wait_channel_max[index] = addr_wait_run[index];
+        end
         if (addr_wait_run[index] > addr_wait_max) begin
           addr_wait_max   = addr_wait_run[index];
           addr_wait_where = index;
@@ -666,6 +732,54 @@ module tb_top #(
         end
       end
     end
+  end
+
+  // Bit flips in the data array, made by the flip task of each column RAM model
+  event flip_event;
+  int flip_slice;
+  int flip_bank;
+  int flip_column;
+  int flip_row;
+  logic [CodeBits-1:0] flip_mask;
+  int flips_done = 0;
+
+`ifdef LND_TOP_PROBES
+`ifndef LND_PROBE_DATA_RAM
+  `include "lnd_probe_paths.svh"
+`endif
+  for (genvar s = 0; s < NumSlices; s++) begin : g_flip_slice
+    for (genvar b = 0; b < DataBanks; b++) begin : g_flip_bank
+      for (genvar g = 0; g < GranulesPerLine; g++) begin : g_flip_column
+        always @(flip_event) begin
+          if (flip_slice == s && flip_bank == b && flip_column == g) begin
+            `LND_PROBE_DATA_RAM(s, b, g).g_array.flip_bits(flip_row, flip_mask);
+            flips_done++;
+          end
+        end
+      end
+    end
+  end
+`endif
+
+  // Flip stored bits of one granule of the line in a slice, set and way; bits 0 to 63 are data
+  task automatic flip_data_bits(int slice, int set, int way, int granule,
+                                logic [CodeBits-1:0] mask);
+    int flips_then;
+    flip_slice = slice;
+    flip_bank = set % DataBanks;
+    flip_row = (set / DataBanks) * NumWays + way;
+    flip_column = granule;
+    flip_mask = mask;
+    flips_then = flips_done;
+    ->flip_event;
+    #1;
+    check(flips_done == flips_then + 1, $sformatf(
+          "bit flip reached slice %0d set %0d way %0d granule %0d", slice, set, way, granule));
+  endtask
+
+  // Bytes returned after a consume-once drop must be brought by a write-back within this time
+  always @(posedge clk) begin
+    if (model != null && cycle % 4096 == 0) model.check_obligations(cycle_t'(cycle), 50_000);
   end
 
   // Reset and configuration
@@ -788,6 +902,7 @@ module tb_top #(
     longint                 done_cycle;
     logic [2*DataWidth-1:0] data;
     logic [1:0]             resp;
+    logic [1:0]             beat_resp[2];
   } port_result_t;
 
   port_req_t port_reqs[NumPorts][$];
@@ -846,11 +961,15 @@ module tb_top #(
           result.done_cycle = g_port[p].u_master.get_done_cycle(handle);
           result.data = '0;
           result.first_cycle = -1;
+          result.beat_resp[0] = RespOkay;
+          result.beat_resp[1] = RespOkay;
           if (!result.aborted && !g_port[p].u_master.pool[handle].write) begin
             result.first_cycle = g_port[p].u_master.get_first_cycle(handle);
             result.data[DataWidth-1:0] = g_port[p].u_master.get_data(handle, 0);
+            result.beat_resp[0] = g_port[p].u_master.get_resp(handle, 0);
             if (g_port[p].u_master.pool[handle].len > 0) begin
               result.data[2*DataWidth-1:DataWidth] = g_port[p].u_master.get_data(handle, 1);
+              result.beat_resp[1] = g_port[p].u_master.get_resp(handle, 1);
             end
           end
           result.resp = g_port[p].u_master.get_worst_resp(handle);
@@ -1072,6 +1191,7 @@ module tb_top #(
 
     // Closing checks
     wait_quiet();
+    model.check_obligations(cycle_t'(cycle), 0);
     check(bfm_errors() == 0, "master models saw no protocol or data error");
     check(dram.protocol_errors == 0, "memory models saw no protocol error");
     check(model.errors == 0, "reference model reports no error");

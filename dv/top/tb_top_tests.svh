@@ -1,14 +1,5 @@
 // Top-level tests, included in tb_top
 
-// Partition numbers the tests use
-localparam int PartAll = 0;
-localparam int PartLow = 1;
-localparam int PartHigh = 2;
-localparam int PartWide = 3;
-localparam int PartUpper = 4;
-localparam int PartOne = 5;
-localparam int PartEmpty = 7;
-
 // The invariant probes must be connected for tests that rely on them
 function automatic void require_probes();
   check(u_probes.connected, "invariant probes connected to the design");
@@ -39,12 +30,17 @@ task automatic random_windows(output logic [AddrWidth-1:0] base[NumPorts],
   span[3] = region / 4;
 endtask
 
-// Random mixed traffic on every port, all bursts kinds, IDs, gaps and backpressure
+// Random mixed traffic on every port, all bursts kinds, IDs, gaps and backpressure, with stash
+// writes over whole lines and consume-once reads
 task automatic test_random(bit program_masks);
   logic [AddrWidth-1:0] base[NumPorts];
   logic [AddrWidth-1:0] span[NumPorts];
   int count;
+  int stash_pct;
+  int consume_pct;
   if (!$value$plusargs("txns=%d", count)) count = 400;
+  if (!$value$plusargs("stash_pct=%d", stash_pct)) stash_pct = 10;
+  if (!$value$plusargs("consume_pct=%d", consume_pct)) consume_pct = 5;
   if (program_masks) begin
     part_masks_t masks;
     masks = '1;
@@ -63,21 +59,33 @@ task automatic test_random(bit program_masks);
     `LND_PORT(p, cfg_id_max = (p == 3) ? 3 : 31)
     `LND_PORT(p, cfg_max_len = (p == 0) ? 63 : 15)
     `LND_PORT(p, cfg_lock_pct = 5)
+    `LND_PORT(p, cfg_stash_pct = stash_pct)
+    `LND_PORT(p, cfg_consume_pct = consume_pct)
   end
 
-  // Smooth phase, then gaps, backpressure and stalls
+  // Smooth phase, then gaps, backpressure and stalls, with the counters checked when quiet
   masters_timing(0, 100, 0);
   traffic_all(count / 4, base, span);
+  wait_quiet();
+  check_occupancy("random: smooth phase");
   progress("random: smooth phase");
   masters_timing(30, 60, 1);
   memory_stalls(200);
   traffic_all(count, base, span);
-  progress("random: backpressure phase");
   memory_stalls(0);
+  wait_quiet();
+  check_occupancy("random: backpressure phase");
+  progress("random: backpressure phase");
   masters_timing(0, 100, 0);
   traffic_all(count / 4, base, span);
+  wait_quiet();
+  check_occupancy("random: last phase");
   progress("random: done");
+  $display("random: %0d stash bursts over whole lines, %0d consume-once bursts", stash_bursts(),
+           consume_bursts());
   check(lines_done() > 0, "random traffic completed line requests");
+  check(stash_pct == 0 || stash_bursts() > 0, "random traffic made whole-line stash writes");
+  check(consume_pct == 0 || consume_bursts() > 0, "random traffic made consume-once reads");
 endtask
 
 // Read after write across ports: a read whose AR follows the write's B sees the write
@@ -609,11 +617,27 @@ task automatic check_reset_values(bit clear_done);
   expect_reg(RegWbErrAddrLo, 0, "WB_ERR_ADDR_LO");
   expect_reg(RegWbErrAddrHi, 0, "WB_ERR_ADDR_HI");
   expect_reg(RegWbErrCount, 0, "WB_ERR_COUNT");
+  expect_reg(RegShadowReclaim, 0, "SHADOW_RECLAIM");
+  expect_reg(RegMaintCmd, 0, "MAINT_CMD");
+  expect_reg(RegMaintLoLo, 0, "MAINT_LO_LO");
+  expect_reg(RegMaintLoHi, 0, "MAINT_LO_HI");
+  expect_reg(RegMaintHiLo, 0, "MAINT_HI_LO");
+  expect_reg(RegMaintHiHi, 0, "MAINT_HI_HI");
+  expect_reg(RegPfBaseLo, 0, "PF_BASE_LO");
+  expect_reg(RegPfBaseHi, 0, "PF_BASE_HI");
+  expect_reg(RegPfCtrl, 0, "PF_CTRL, write-only");
+  expect_reg(RegEccErrAddrLo, 0, "ECC_ERR_ADDR_LO");
+  expect_reg(RegEccErrAddrHi, 0, "ECC_ERR_ADDR_HI");
+  expect_reg(RegEccErrCount, 0, "ECC_ERR_COUNT");
+  expect_reg(RegEccCorrCount, 0, "ECC_CORR_COUNT");
+  expect_reg(RegCounterCtrl, 0, "COUNTER_CTRL, write-only");
   for (int part = 0; part < NumParts; part++) begin
     expect_reg(RegShadowMask0 + ApbAddrWidth'(4 * part), 32'h0000_FFFF, $sformatf(
                "SHADOW_MASK%0d", part));
     expect_reg(RegActiveMask0 + ApbAddrWidth'(4 * part), 32'h0000_FFFF, $sformatf(
                "ACTIVE_MASK%0d", part));
+    expect_reg(RegOccupancy0 + ApbAddrWidth'(4 * part), 0, $sformatf("OCCUPANCY%0d", part));
+    expect_reg(RegHitCount0 + ApbAddrWidth'(4 * part), 0, $sformatf("HIT_COUNT%0d", part));
   end
   check(irq == 1'b0, "irq low after reset");
 endtask
@@ -621,6 +645,24 @@ endtask
 // Register reset values, field widths and PSLVERR
 task automatic test_regs();
   logic [ApbAddrWidth-1:0] reserved[$];
+  logic [ApbAddrWidth-1:0] address_regs[6];
+  logic [ApbDataWidth-1:0] address_widths[6];
+  address_regs = '{
+      RegMaintLoLo,
+      RegMaintLoHi,
+      RegMaintHiLo,
+      RegMaintHiHi,
+      RegPfBaseLo,
+      RegPfBaseHi
+  };
+  address_widths = '{
+      32'hFFFF_FFC0,
+      32'h0000_00FF,
+      32'hFFFF_FFC0,
+      32'h0000_00FF,
+      32'hFFFF_FFC0,
+      32'h0000_00FF
+  };
   check_reset_values(1'b1);
 
   // Read-only registers refuse writes and keep their values
@@ -631,21 +673,53 @@ task automatic test_regs();
   expect_slverr(1'b1, RegWbErrAddrHi, "WB_ERR_ADDR_HI");
   expect_slverr(1'b1, RegWbErrCount, "WB_ERR_COUNT");
   expect_slverr(1'b1, RegActiveMask0 + 12'h1C, "ACTIVE_MASK7");
+  expect_slverr(1'b1, RegEccErrAddrLo, "ECC_ERR_ADDR_LO");
+  expect_slverr(1'b1, RegEccErrAddrHi, "ECC_ERR_ADDR_HI");
+  expect_slverr(1'b1, RegEccErrCount, "ECC_ERR_COUNT");
+  expect_slverr(1'b1, RegEccCorrCount, "ECC_CORR_COUNT");
+  for (int part = 0; part < NumParts; part += 7) begin
+    expect_slverr(1'b1, RegOccupancy0 + ApbAddrWidth'(4 * part), $sformatf("OCCUPANCY%0d", part));
+    expect_slverr(1'b1, RegHitCount0 + ApbAddrWidth'(4 * part), $sformatf("HIT_COUNT%0d", part));
+    expect_reg(RegOccupancy0 + ApbAddrWidth'(4 * part), 0, $sformatf(
+               "OCCUPANCY%0d after the refused write", part));
+    expect_reg(RegHitCount0 + ApbAddrWidth'(4 * part), 0, $sformatf(
+               "HIT_COUNT%0d after the refused write", part));
+  end
   expect_reg(RegId, IdValue, "ID after the refused write");
   expect_reg(RegActiveMask0 + 12'h1C, 32'h0000_FFFF, "ACTIVE_MASK7 after the refused write");
+  expect_reg(RegEccCorrCount, 0, "ECC_CORR_COUNT after the refused write");
+
+  // Write-only registers read as zero without an error
+  reg_write(RegCounterCtrl, ClearHits | ClearCorr);
+  expect_reg(RegCounterCtrl, 0, "COUNTER_CTRL after a write");
+
+  // PF_CTRL with LINES zero is refused and queues nothing
+  begin
+    logic slverr;
+    u_apb.write(RegPfCtrl, 32'h0000_0000, slverr);
+    check(slverr, "PF_CTRL with LINES zero answers PSLVERR");
+    u_apb.write(RegPfCtrl, 32'h0007_0000, slverr);
+    check(slverr, "PF_CTRL with LINES zero and a partition answers PSLVERR");
+  end
+  repeat (20) @(posedge clk);
+  expect_reg(RegStatus, 32'(1) << StatusClearDoneBit, "STATUS after refused prefill writes");
+  expect_reg(RegIrqStatus, 0, "IRQ_STATUS after refused prefill writes");
+  expect_reg(RegPfCtrl, 0, "PF_CTRL reads zero");
 
   // Reserved and misaligned addresses
   reserved = '{
       12'h00C,
-      12'h014,
       12'h018,
       12'h01C,
       12'h028,
       12'h02C,
       12'h03C,
-      12'h060,
       12'h0A0,
-      12'h100,
+      12'h0BC,
+      12'h0D4,
+      12'h0FC,
+      12'h140,
+      12'h1FC,
       12'h800,
       12'hFFC
   };
@@ -664,8 +738,18 @@ task automatic test_regs();
   expect_reg(RegShadowMask0 + 12'h8, 32'h0000_1234, "SHADOW_MASK2 keeps 16 bits");
   expect_reg(RegActiveMask0 + 12'h8, 32'h0000_FFFF, "ACTIVE_MASK2 unchanged by a shadow write");
   reg_write(RegIrqEnable, 32'hFFFF_FFFF);
-  expect_reg(RegIrqEnable, 32'h0000_0003, "IRQ_ENABLE keeps its two bits");
+  expect_reg(RegIrqEnable, 32'h0000_00FF, "IRQ_ENABLE keeps its eight bits");
   reg_write(RegIrqEnable, 32'h0);
+  reg_write(RegShadowReclaim, 32'hFFFF_FFFF);
+  expect_reg(RegShadowReclaim, 32'h0000_00FF, "SHADOW_RECLAIM keeps its eight bits");
+  reg_write(RegShadowReclaim, 32'h0);
+  expect_reg(RegShadowReclaim, 32'h0, "SHADOW_RECLAIM written back to zero");
+  foreach (address_regs[index]) begin
+    reg_write(address_regs[index], 32'hFFFF_FFFF);
+    expect_reg(address_regs[index], address_widths[index], $sformatf(
+               "address register %h keeps its field", address_regs[index]));
+    reg_write(address_regs[index], 32'h0);
+  end
   reg_write(RegCommitCtrl, CommitArm);
   expect_reg(RegCommitCtrl, CommitArm, "COMMIT_CTRL holds ARM");
   reg_write(RegCommitCtrl, 32'h0);
