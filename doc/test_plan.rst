@@ -104,31 +104,46 @@ The top-level testbench drives the whole block through four AXI4 master
 models, four memory models on one DRAM image, an APB master and a frame-sync
 generator. Its tests are listed in ``dv/top/README.rst``.
 
-Not yet tested
---------------
-
-The maintenance engine, reclaim, the stash prefill engine, ECC error logging
-and the counters are not built. Their cases (design review findings 6, 7, 8
-and 11, and second review case R2) are kept here so that their tests are
-written with them.
+Maintenance, prefill, errors and counters
+-----------------------------------------
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Planned test
-   * - Clean and invalidate of sets holding several dirty lines of the
-       partition, then a read-back of every line
-     - Top level, maintenance
-   * - A command and a prefill written in the first cycles after reset,
-       then a DRAM image check
-     - Top level, maintenance and stash
-   * - A prefill with an injected read error and with an empty mask
-     - Top level, stash
-   * - Flush time of one partition in an idle slice with and without dirty
-       lines, and other partitions' hit throughput meanwhile
-     - Top level, maintenance
-   * - A dirty line of the flushed partition evicted by a miss just before
-       the walker reaches its set, with its write-back held back; done must
-       wait for its B
-     - Top level, maintenance
+   * - Testbench or test
+     - What it shows
+   * - ``dv/maint/lnd_maint_walk_tb.sv``
+     - The walker against a model of the tag pipeline and eviction buffer:
+       every set visited once, later visits until no dirty way is left and
+       only while an entry is free, at most three in flight, done only after
+       every entry live at the end retired, reset in mid-walk, and the
+       write-back rate of a flush (``maint_walk_rate``)
+   * - ``dv/maint/lnd_maint_tb.sv``
+     - The engine with four walker models: command and reclaim order,
+       merging of reclaims from several commits, regained ways dropped from
+       a queued reclaim, busy, done with error, waiting for the clear
+   * - ``dv/stash/lnd_stash_tb.sv``
+     - Every line of every descriptor sent once to its slice with the mask of
+       its send cycle, the limit of 8 per slice, descriptor order, errors,
+       the clear wait, reset, and the engine's rate
+   * - ``dv/stash/lnd_mshr_replay_tb.sv``
+     - The replay pick among MSHRs whose head target can be answered, with
+       credit withdrawn and restored
+   * - ``dv/ctrl/tb_part_ctrl.sv``, ``tb_part_count.sv``
+     - Every register, refusals, command, descriptor and reclaim pulses, the
+       new interrupt bits, the ECC log, the corrected-error and hit
+       counters, occupancy sums, and the per-slice occupancy counters against
+       a model of the slice contents
+   * - Slice tests ``walk_scope``, ``walk_idle_time``, ``walk_rearm``,
+       ``hits_under_walk``
+     - Walks by partition, range and reclaim with several dirty lines in a
+       set and a full eviction buffer, an installed reserved line
+       invalidated before its replay, and hit throughput during a flush
+   * - Slice tests ``prefill``, ``counters``, ``ecc_reports``,
+       ``held_credits_replays``
+     - Prefill outcomes, occupancy and hit events, error reports with
+       flipped bits, and replays of other ports while one port has no
+       response credit
+   * - Top-level tests ``top_maint_*``, ``top_prefill_*``, ``top_ecc_*``,
+       ``top_counters``, ``top_rready_hold``, ``top_fairness``
+     - Listed in ``dv/top/README.rst``

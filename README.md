@@ -17,9 +17,6 @@ AXI4 slave ports. Every DRAM access passes through it, so it needs no snooping.
 
 ## Features
 
-This release is the transparent cache with static partitions and the
-frame-sync commit of the way masks.
-
 - Four slices of 1 MiB, each with 1024 sets of 16 ways of 64-byte lines. Lines
   are spread over the slices by `a[7:6]^a[9:8]^a[11:10]^a[13:12]`.
 - Four AXI4 slave ports (256-bit data, 40-bit address, 8-bit ID) taking INCR,
@@ -29,15 +26,24 @@ frame-sync commit of the way masks.
   2-bit RRIP victim choice inside the requester's way mask. Each slice also
   has 32 MSHRs with secondary-miss merging and a 32-entry eviction buffer
   that forwards to later reads. Its AXI4 master never makes write-backs wait
-  behind fills.
+  behind fills, and a port that stops taking R data holds back only its own
+  reads.
 - The data array is built from four banks of single-port RAM with SECDED
-  (72,64) and read-modify-write for partial writes.
+  (72,64) and read-modify-write for partial writes. Uncorrectable errors
+  answer SLVERR, are logged with their address and kind, and raise the
+  interrupt. Corrected errors are counted.
 - Eight way partitions. Each transaction carries a snapshot of its mask taken
   at its address handshake. Shadow masks written over APB are committed on
-  the next `frame_sync` pulse, or by software, in one cycle.
-- Consume-once reads and full-line stash writes that allocate without a DRAM
-  read.
-- A write-back error log with an interrupt.
+  the next `frame_sync` pulse, or by software, in one cycle. A reclaim bit
+  per partition writes back and invalidates the ways a commit takes away.
+- Maintenance commands (clean, invalidate or both, by partition or by
+  address range) walk all four slices while traffic continues, taking at
+  most one pipeline slot in four, and signal done by status and interrupt.
+- A stash prefill engine fetches descriptor ranges into a partition, with at
+  most 8 lines in flight per slice and the active mask taken line by line.
+  Full-line stash writes allocate without a DRAM read, and consume-once reads
+  drop their lines without write-back.
+- Per-partition occupancy and hit counters, and a write-back error log.
 
 ## Using it
 
