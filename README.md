@@ -78,68 +78,59 @@ parentheses) or by `make synth`, on the RTL of this release.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Unloaded read-hit latency, AR handshake to first R beat, 32 and 64 bytes | at most 14 cycles | 11 cycles at 16 and 1024 sets (`top_latency`, `top_latency_1024`) | `make test` |
-| Line lookups per cycle, uniform random single-beat hits on all four ports, no backpressure | at least 3.6 | 3.92 in the simulator, 3.94 in Verilator, with 16-deep queues (`top_throughput`) | `make test` |
-| Lines per cycle, read stream over a fully dirty cache | reported | 0.336, with 1,024 write-backs (`top_dirty_stream`) | `make test` |
+| Line lookups per cycle, uniform random single-beat hits on all four ports, no backpressure | at least 3.6 | 3.83 in the simulator, 3.77 in Verilator, with 16-entry queues and 4 write-data slots per half (`top_throughput`) | `make test` |
 | Longest address-handshake wait across 14 commits under hit traffic | at most 16 cycles | 4 cycles (`top_commit_traffic`) | `make test` |
-| Hit throughput of one port while three ports keep the eviction buffer full | reported | 0.63 per cycle, against 0.997 alone (`slice_1`, test `hits_under_writebacks`) | `make test` |
-| Worst setup slack of one slice at 1024 sets, slow corner, 2.604 ns, by the synthesis layout estimate | at least 0 | +0.1 ps (ideal clock without buffering: -34.8 ps) | `make synth SYNTH_TOP=lnd_slice` |
-| Worst setup slack of the whole block at 1024 sets, same conditions | at least 0 | +16 ps (ideal clock without buffering: -507 ps) | `make synth` |
+| Flush of one partition with every slice idle, 1024 sets, no dirty lines, command to done | at most 1,200 cycles | 1,034 cycles (`top_maint_perf`) | `make test` |
+| Flush of a partition of four dirty ways (16,384 write-backs), 1024 sets | at most 1,200 cycles plus the write-back drain | 19,043 cycles, of which 19,026 are the drain from the first AW to the last B (`top_maint_perf`) | `make test` |
+| Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 3.014 against 3.832 lines per cycle, 0.787 (`top_maint_perf`) | `make test` |
+| Write-back rate of a flush, 16 dirty lines per set, every slot taken, 60-cycle entry hold | reported | 0.492 lines per cycle per slice, against 0.516 that the eviction buffer retires (`maint_walk_rate`) | `make test` |
+| Prefill lines per cycle, memory latency 60 to 200 cycles | reported | 0.205 (0.415 at 60 cycles, 0.147 at 200) (`top_prefill_rate`) | `make test` |
+| Lines per cycle of ports 1 to 3 with random misses while port 0 holds RREADY low for 20,000 cycles | reported | 0.580, against 0.617 without the hold (`top_rready_hold`) | `make test` |
+| Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 61.1%, 66.0%, 137.3% and 135.7% of the mean, worst address wait 383 cycles (`top_fairness`) | `make test` |
+| Worst setup slack of one slice at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | +34.8 ps (was -34.8 ps) | `make synth SYNTH_TOP=lnd_slice` |
+| Worst setup slack of one port, same conditions | at least 0 | +236 ps (was +31 ps) | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
 
-The protocol models (`make model`) explore 1,132,334 states (message model,
-107 s) and 5,237,257 states (pipeline model, 78 s) without error, and each of
-the 13 copies with one rule left out finds its counterexample. `bash .ci/run`
-took 23 minutes on 8 cores from a clean clone, of which `make lint test elab`
-took 13 (most of it building the Verilator models of the top-level
-testbench) and `make mutants` the rest, with 29 mutants killed and m18 proved
-equivalent.
+The protocol models (`make model`) explore 1,132,334 states (message
+model), 5,237,257 states (pipeline model) and 3,868,617 and 3,978,229 states
+(walk model, by partition and by range) without error, each in under three
+minutes on two threads, and each of the 21 copies with one rule left out finds
+its counterexample.
 
 ## Known issues
 
-Features of later releases, not yet built:
+Not built yet:
 
-- The maintenance engine (clean and invalidate by partition or range), the
-  reclaim of lost ways at a commit, and flush-by-partition. The flush targets
-  (1,200 cycles plus write-back drain, and 75% of other partitions' hit
-  throughput) are therefore not measured.
-- The stash prefill engine. Full-line stash writes and consume-once reads are
-  built.
-- ECC error logging and its interrupt. Correction, SLVERR on uncorrectable
-  reads and poisoning of read-modify-writes are built.
-- The per-partition occupancy and hit counters.
-- The `coverage`, `formal` and `pnr` make targets.
+- The `coverage`, `formal` and `pnr` make targets, and the SymbiYosys proofs
+  of the epoch commit and the MSHR and eviction hazards.
 
 Weaknesses found and left open:
 
-- The ideal-clock timing report (no buffering) of the full block fails by
-  507 ps, with the worst paths in the tag pipeline (victim choice into the S2
-  tag register, the response-credit update, the S0 RAM enables fanned out to
-  64 tag macros, the S2 decision into the MSHR byte merge) and in the port's
-  read splitter, write tracker and 64-way ROB pick. The synthesis layout
-  estimate meets 2.604 ns with almost no margin. These paths must be
-  shortened before layout.
-- Every crossbar input-queue entry holds a whole 641-bit line, also for
-  reads. The 16 queues of 16 entries take 224 register-file macros, about
-  half of whose words are unused.
-- While three ports keep the eviction buffer full with dirty misses, a
-  fourth port's hits run at 0.63 of their rate alone, because each miss costs
-  about two pipeline slots.
-- Only the first write target of an MSHR is acknowledged by its install slot.
-  Later write targets take a replay slot each, and an offered replay short of
-  response credits holds back the replays of other MSHRs.
+- The whole block has not been synthesized since the maintenance and prefill
+  units and the tag-pipeline split went in. Its last figure, on the tree
+  before them with the new port and crossbar, was +108 ps with ideal clocks.
+- Only the first write target of an MSHR is acknowledged by its install
+  slot. Each later write target merged into the same MSHR takes a replay slot
+  (540 such replays against 21,092 reads in one random slice run).
+- The crossbar input queues are built in flops: the synthesized crossbar
+  grows by 44% in cell area, while its placed footprint with macro halos
+  shrinks by 14%. About 20,000 of the flops repeat what the head register
+  already holds.
+- A prefill descriptor's lines in one slice start only after that slice has
+  finished every line of the previous descriptor, so short descriptors run
+  at about 0.18 lines per cycle against 0.24 for long ones.
+- A port that streams reads into a slice while its own read waits to replay
+  holds back its reads only while its response credit is short, so the
+  replay wins the slot by its priority.
 - A full-line write without the stash bit still reads DRAM on a miss.
 - A poisoned granule that takes one more bit flip is a triple error for the
   code, and for 16 of the 72 bit positions it reads as corrected with wrong
   data.
-- Under random miss traffic into small partition masks, address handshakes
-  wait up to about 1,000 cycles because the slices' input queues fill. This
-  is not caused by commits, but no test bounds it.
 - The reference model gives up on a read whose search needs more than
-  200,000 steps or 32 alternative choices, and reports it as a failure. This
-  has not happened in any run.
+  200,000 steps or 32 alternative choices, and reports it as a failure.
 - The Murphi models leave out the data-array stages S3 to S6, interleaved
-  sets, masks wider than one way, errors, ECC, commits, prefill and fairness
-  (see `doc/protocol_model.rst`). Under heavy machine load each model takes
-  close to the five-minute limit.
+  sets, masks wider than one way, errors, commits, prefill and fairness, and
+  the walk model has one set and at most two requests (see
+  `doc/protocol_model.rst`).
 - Mutant m18 survives its test. It was proved equivalent with eqy
-  (`dv/mutants/equiv/m18`), a proof that takes 21 minutes and is not part of
-  `make mutants`.
+  (`dv/mutants/equiv/m18`), a proof that takes about 40 minutes and is not
+  part of `make mutants`.
