@@ -8,8 +8,7 @@ review of the plan followed later. Each finding that held is listed below
 with its fix and the test or run that covers it.
 
 A test named here is in ``dv/tests.list`` and runs under ``make test`` unless
-the row says otherwise. "Not built yet" means the unit the finding concerns
-is not in the design yet, and its rule is recorded in the specification.
+the row says otherwise.
 
 First review
 ------------
@@ -72,7 +71,8 @@ First review
      - high
      - The walk applies the command to clean lines and to one dirty line per
        slot, and each noted dirty way gets its own slot.
-     - Not built yet (maintenance engine)
+     - Slice test ``walk_scope``; top tests ``top_maint_ops`` and
+       ``top_maint_traffic``
    * - 7
      - Software starts a range clean or a prefill a few cycles after reset,
        before the state clear reaches the set. Garbage dirty lines go to
@@ -80,7 +80,7 @@ First review
      - high
      - Maintenance, reclaim and prefill wait until every slice has finished
        its clear.
-     - Not built yet (maintenance and stash engines)
+     - Top tests ``top_maint_reset`` and ``top_prefill_first_cycles``
    * - 8
      - A prefill line whose DRAM read fails, or a descriptor whose mask is
        empty, never installs, so the descriptor never completes.
@@ -88,7 +88,8 @@ First review
      - A line finishes on hit, merge or MSHR retirement, installed or
        failed. Failed fetches set an error bit. An empty mask finishes
        without fetching.
-     - Not built yet (stash engine)
+     - Slice test ``prefill``; top tests ``top_prefill_error`` and
+       ``top_prefill``
    * - 9
      - Read hit latency counted honestly is 15 to 17 cycles, over the limit
        of 14.
@@ -108,7 +109,7 @@ First review
      - high
      - The target is 1,200 cycles with no dirty lines, and 1,200 cycles plus
        the write-back drain with dirty lines.
-     - Not built yet (maintenance engine)
+     - Top test ``top_maint_perf`` at 1024 sets
    * - 12
      - S2 held forwarding, victim choice, the reject decision and enable
        fan-out, about 21 gate levels against 18.
@@ -150,7 +151,7 @@ Second review
      - high
      - A walker is done only when every eviction entry that was live when its
        last set was walked has its B, whatever created the entry.
-     - Not built yet (maintenance engine)
+     - Top test ``top_maint_evict_race``; walk model
    * - R3
      - A same-ID read issued after an install hits and returns an older value
        than the earlier read of that ID, which still waits in the MSHR's
@@ -204,8 +205,8 @@ they hold, the second with about 0.2% of margin.
      - Only a reserved way whose fill is not installed is skipped. An
        installed reserved way is cleaned (reservation kept) or invalidated,
        and the MSHR's next replay re-arms.
-     - Top test ``top_maint_install_gap``; slice walk tests; pipeline model
-       walk rules
+     - Top test ``top_maint_install_gap``; slice test ``walk_rearm``; walk
+       model rules
    * - 15
      - A long prefill for P takes P's mask at its start. A frame-sync commit
        moves four of P's ways to Q with reclaim, and the reclaim empties
@@ -250,7 +251,7 @@ requirements. These findings held.
      - high
      - Replays are picked only among MSHRs whose head target can be answered
        now. An offered read whose port lost its credit is withdrawn.
-     - Top test ``top_rready_hold``; MSHR unit test
+     - Top test ``top_rready_hold``; MSHR unit test ``mshr_replay_1``
    * - 18
      - Every crossbar input-queue entry held a whole 641-bit line, also for
        reads, so the 16 queues of 16 entries took 224 register-file macros,
@@ -258,15 +259,18 @@ requirements. These findings held.
      - medium
      - Headers and write data are kept in separate stores. Reads take no
        data storage, and the data store is sized by the throughput test.
-     - Crossbar unit test; top test ``top_throughput``
+     - Crossbar tests ``xbar_16`` and ``xbar_one_slot``; top test
+       ``top_throughput``
    * - 19
      - The whole block met 2.604 ns only by the synthesis layout estimate.
        With ideal clocks it failed by 507 ps in the victim choice, the
        response credits, the tag RAM enables, the S2 decision into the MSHR
        byte merge, and the port's splitter, write tracker and ROB pick.
      - high
-     - Each path was shortened in the RTL (see the README for the figures).
-     - ``make synth`` of the block and of one slice
+     - Each path was shortened in the RTL. One slice now has +34.8 ps and one
+       port +236 ps with ideal clocks.
+     - ``make synth`` of one slice and of one port (the whole block is not
+       yet re-run, see the README)
    * - 20
      - Under random misses into small partition masks, address handshakes
        waited up to about 1,000 cycles, and nothing showed that every port
@@ -303,7 +307,7 @@ the requirements, the plan and the specification. These findings held.
      - While an MSHR's head read target for a port waits for credit, that
        port's reads in the slice are held back, so the credit collects for
        the replay.
-     - Slice test of the replay credit claim; top test ``top_rready_hold``
+     - Slice test ``replay_under_hits``; top test ``top_rready_hold``
    * - 22
      - Three ports keep the eviction buffer full with dirty misses, and the
        entry that frees always goes to the refused port miss that holds the
@@ -312,8 +316,7 @@ the requirements, the plan and the specification. These findings held.
      - high
      - When a walk and refused port misses both wait for an entry, the
        entries that free go to them in turn.
-     - Slice walk test with a full eviction buffer; top test
-       ``top_maint_flush_hits``
+     - Slice test ``walk_under_writebacks``; top test ``top_maint_perf``
    * - 23
      - With one later visit in flight a slice writes back about one line in
        four to five cycles, half of what the eviction buffer can retire at a
@@ -322,7 +325,7 @@ the requirements, the plan and the specification. These findings held.
      - Up to three later visits in flight, each loaded only while more
        entries are free than later visits are in flight. The write-back
        rate of a flush is reported.
-     - Walker unit test ``maint_walk_rate``; top test ``top_maint_flush_time``
+     - Walker unit test ``maint_walk_rate``; top test ``top_maint_perf``
    * - 24
      - A write-back error that arrives in the last cycles before done is
        seen by the engine only after its done.

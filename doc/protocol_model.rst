@@ -525,7 +525,7 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
      - Y is dirty in way 1 for P, a way P lost, and the eviction buffer is full. An
        invalidate of P visits the set and drops Y without writing it back, so DRAM
        and the eviction buffer hold only older data of Y.
-     - Top test ``top_maint_flush``. An invalidate of a partition whose dirty lines
+     - Top test ``top_maint_ops``. An invalidate of a partition whose dirty lines
        sit in its own ways and in ways it lost, once with write-back B responses
        prompt and once with the memory model holding them so that the eviction
        buffer is full when the walk reaches the set. After done the DRAM image must
@@ -537,7 +537,7 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        full at the first visit of a clean of P. The result lists both ways, the
        walker ignores it, and it is done after the two older B responses with X
        and Y still dirty.
-     - Top test ``top_maint_flush``, clean, with the eviction buffer held full at
+     - Top test ``top_maint_ops``, clean, with the eviction buffer held full at
        the first visit. After done every line of the scope must be clean (an
        invalidate that follows writes nothing back) and DRAM must hold it. Slice
        test ``walk_scope`` requires each dirty line of the scope to be written
