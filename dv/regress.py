@@ -106,7 +106,7 @@ def verilator_build(key, test, out_dir, jobs):
         test["filelist"],
     ]
     cmd += [f"-G{p}" for p in test["params"]]
-    code, secs = run(cmd, build_dir / "build.log", 1200)
+    code, secs = run(cmd, build_dir / "build.log", 2400)
     return code, secs, build_dir
 
 
@@ -167,21 +167,29 @@ def main():
             groups.setdefault(build_key(test), test)
     build_dirs = {}
     print(f"building {len(groups)} Verilator models", flush=True)
-    per_build = max(1, args.jobs // max(1, len(groups)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {
-            pool.submit(verilator_build, key, test, out_dir, per_build): key
-            for key, test in groups.items()
-        }
-        for future in concurrent.futures.as_completed(futures):
-            key = futures[future]
-            code, secs, build_dir = future.result()
-            state = "built" if code == 0 else f"BUILD FAILED ({code})"
-            print(f"  {key}: {state} in {secs:.0f} s", flush=True)
-            if code == 0:
-                build_dirs[key] = build_dir
-            else:
-                print(f"    see {build_dir / 'build.log'}", flush=True)
+
+    # Build the top-level models first, sharing every job between them, because one of them
+    # alone takes longer than all the unit models; then build the rest side by side
+    large = {k: t for k, t in groups.items() if t["top"] == "tb_top"}
+    small = {k: t for k, t in groups.items() if k not in large}
+    for batch in (large, small):
+        if not batch:
+            continue
+        per_build = max(1, args.jobs // len(batch))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = {
+                pool.submit(verilator_build, key, test, out_dir, per_build): key
+                for key, test in batch.items()
+            }
+            for future in concurrent.futures.as_completed(futures):
+                key = futures[future]
+                code, secs, build_dir = future.result()
+                state = "built" if code == 0 else f"BUILD FAILED ({code})"
+                print(f"  {key}: {state} in {secs:.0f} s", flush=True)
+                if code == 0:
+                    build_dirs[key] = build_dir
+                else:
+                    print(f"    see {build_dir / 'build.log'}", flush=True)
 
     # Run the tests
     print(f"running {len(tests)} tests on {args.jobs} jobs", flush=True)

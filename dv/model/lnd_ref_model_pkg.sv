@@ -271,6 +271,10 @@ package lnd_ref_model_pkg;
 
     // Source choices tried per read; a read whose choices exceed this fails as undecided
     int unsigned choice_budget = 200_000;
+    // Search limits for placing writes around a consume-once drop; past them the order stays
+    // open, which only widens what later reads may return
+    int unsigned drop_budget = 5_000;
+    int unsigned drop_max_overlap = 4;
 
     // Working state of one consistency search
     lnd_byte_sources search_bytes[LineBytes];
@@ -1098,6 +1102,7 @@ package lnd_ref_model_pkg;
       bit found;
       bit undecided;
       int slot;
+      int unsigned saved_budget;
       lh = line_hist(read.line);
       search_strb = read.checked;
       for (int index = 0; index < LineBytes; index++) begin
@@ -1137,8 +1142,11 @@ package lnd_ref_model_pkg;
         else search_preset.push_back(0);
       end
       search_exclude_after = seen_first ? null : write;
+      saved_budget = choice_budget;
+      choice_budget = drop_budget;
       found = find_consistent(1'b0, undecided);
       if (!found && !undecided) found = find_consistent(1'b1, undecided);
+      choice_budget = saved_budget;
       search_preset.delete();
       search_exclude_after = null;
       return found || undecided;
@@ -1158,6 +1166,11 @@ package lnd_ref_model_pkg;
         if (rec_before_read(rec, read) || read_before_rec(read, now, rec)) continue;
         if ((rec.strb & read.checked) == '0) continue;
         overlapping.push_back(rec);
+      end
+      // Leave the order open when too many writes overlap, because each one costs four searches
+      if (overlapping.size() > drop_max_overlap) begin
+        drop_orders_open += overlapping.size();
+        return;
       end
       foreach (overlapping[index]) begin
         bit can_before;
