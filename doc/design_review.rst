@@ -268,9 +268,10 @@ requirements. These findings held.
        byte merge, and the port's splitter, write tracker and ROB pick.
      - high
      - Each path was shortened in the RTL. One slice now has +34.8 ps and one
-       port +236 ps with ideal clocks.
-     - ``make synth`` of one slice and of one port (the whole block is not
-       yet re-run, see the README)
+       port +236 ps with ideal clocks, and every internal path of the block
+       meets the clock. The block misses by 62.9 ps on APB input paths into
+       the prefill engine, listed in the README.
+     - ``make synth`` of the block, of one slice and of one port
    * - 20
      - Under random misses into small partition masks, address handshakes
        waited up to about 1,000 cycles, and nothing showed that every port

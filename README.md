@@ -89,6 +89,7 @@ parentheses) or by `make synth`, on the RTL of this release.
 | Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 61.1%, 66.0%, 137.3% and 135.7% of the mean, worst address wait 383 cycles (`top_fairness`) | `make test` |
 | Worst setup slack of one slice at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | +34.8 ps (was -34.8 ps) | `make synth SYNTH_TOP=lnd_slice` |
 | Worst setup slack of one port, same conditions | at least 0 | +236 ps (was +31 ps) | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
+| Worst setup slack of the whole block at 1024 sets, same conditions | at least 0 | -62.9 ps, total -524 ps, all on APB input paths; every internal path meets it, the worst by +70 ps (was -507 ps). By the synthesis layout estimate +9.7 ps | `make synth` |
 
 The protocol models (`make model`) explore 1,132,334 states (message
 model), 5,237,257 states (pipeline model) and 3,868,617 and 3,978,229 states
@@ -105,9 +106,12 @@ Not built yet:
 
 Weaknesses found and left open:
 
-- The whole block has not been synthesized since the maintenance and prefill
-  units and the tag-pipeline split went in. Its last figure, on the tree
-  before them with the new port and crossbar, was +108 ps with ideal clocks.
+- The whole block misses 2.604 ns with ideal clocks by 62.9 ps on paths
+  from the APB inputs: `pwdata` through the descriptor pulse of partition
+  control into the prefill engine's range registers, and `paddr` into the
+  read data register. The descriptor and command pulses should be
+  registered in partition control before they fan out. Every internal path
+  meets the clock.
 - Only the first write target of an MSHR is acknowledged by its install
   slot. Each later write target merged into the same MSHR takes a replay slot
   (540 such replays against 21,092 reads in one random slice run).
