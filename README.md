@@ -97,6 +97,12 @@ model), 5,237,257 states (pipeline model) and 3,868,617 and 3,978,229 states
 minutes on two threads, and each of the 21 copies with one rule left out finds
 its counterexample.
 
+`make lint test elab` ran 171 tests without a failure, and `make mutants`
+killed 35 of 37 rows, with m18 proved equivalent and m35 waived. On a clean
+clone with an empty HOME, on a machine shared with other work, `make lint test
+elab` took about 50 minutes, most of it building the two Verilator models of
+the top-level testbench, and `make mutants` about 11.
+
 ## Known issues
 
 Not built yet:
@@ -138,3 +144,5 @@ Weaknesses found and left open:
 - Mutant m18 survives its test. It was proved equivalent with eqy
   (`dv/mutants/equiv/m18`), a proof that takes about 40 minutes and is not
   part of `make mutants`.
+- Mutant m35 survives its test and is waived: it changes only a reset value
+  that every walk start overwrites, which eqy cannot show equal.
