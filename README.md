@@ -10,9 +10,11 @@ AXI4 slave ports. Every DRAM access passes through it, so it needs no snooping.
  ------------------------| lnd_port  |==+=============>| lnd_slice x4                |---------------->
   (ISP, NPU0, NPU1, CPU) | x4, ROB   |  |  lnd_xbar    |  tag pipe S0..S6, data array|  DRAM controller
                          |           |<=+==============|  32 MSHRs, 32 evict entries |
-                         +-----------+  responses      +-----------------------------+
-                              ^ way masks
-  APB, frame_sync -----> lnd_part_ctrl ------> irq
+                         +-----------+  responses      |  set walker, prefill queue  |
+                              ^ way masks              +-----------------------------+
+                              |                              ^ walks        ^ prefill lines
+  APB, frame_sync -----> lnd_part_ctrl ----------------> lnd_maint      lnd_stash
+                         (registers, commit, counters) --> irq
 ```
 
 ## Features
