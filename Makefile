@@ -19,7 +19,7 @@ VERILATOR_LINT := verilator -Wall --lint-only -Wno-UNUSEDPARAM -f rtl/macros.f
 SLANG_LINT := slang -Weverything -Werror -Wno-unused-package-parameter \
   -Wno-unused-but-set-variable -Wno-unused-subroutine -f rtl/macros.f
 
-.PHONY: all lint test elab format model mutants synth clean
+.PHONY: all lint test elab format model mutants synth clean formal formal-faults
 
 all: lint test elab
 
@@ -66,6 +66,16 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# Proofs at small sizes, at most four at a time
+FORMAL_JOBS ?= $(shell n=$$(nproc); [ $$n -gt 4 ] && n=4; echo $$n)
+
+formal:
+	python3 dv/formal/run.py -j $(FORMAL_JOBS)
+
+# Each planted fault of dv/formal/faults.tsv, applied to a copy, must fail its proof
+formal-faults:
+	python3 dv/formal/run.py --faults -j $(FORMAL_JOBS)
 
 # Mutants whose units pass their own tests; these are deliberate test bugs
 MUTANT_UNITS ?= evict,data_array,xbar,part_ctrl,port,tag_pipe,mshr,maint,maint_walk,stash,part_count
