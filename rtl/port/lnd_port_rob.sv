@@ -1,46 +1,51 @@
 // Port read reorder buffer
 
-module lnd_port_rob (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
+module lnd_port_rob #(
+    parameter  int Entries  = lnd_pkg::RobEntries,
+    localparam int IdxWidth = $clog2(Entries)
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
     // allocation by the request link
-    input  logic                                             port_rob_alloc_valid,
-    input  logic                   [   lnd_pkg::IdWidth-1:0] port_rob_alloc_id,
-    input  lnd_port_pkg::rob_seg_t                           port_rob_alloc_seg,
-    output logic                                             rob_port_alloc_ready,
-    output lnd_port_pkg::rob_idx_t                           rob_port_alloc_idx,
+    input  logic                                          port_rob_alloc_valid,
+    input  logic                   [lnd_pkg::IdWidth-1:0] port_rob_alloc_id,
+    input  lnd_port_pkg::rob_seg_t                        port_rob_alloc_seg,
+    output logic                                          rob_port_alloc_ready,
+    output logic                   [        IdxWidth-1:0] rob_port_alloc_idx,
     // response link
-    input  logic                                             xbar_port_rsp_valid,
+    input  logic                                          xbar_port_rsp_valid,
     // verilator lint_off UNUSEDSIGNAL
     // The ROB knows which halves it waits for and needs no last flag.
-    input  lnd_pkg::rsp_beat_t                               xbar_port_rsp_beat,
+    input  lnd_pkg::rsp_beat_t                            xbar_port_rsp_beat,
     // verilator lint_on UNUSEDSIGNAL
     // AXI4 read data
-    output logic                                             s_axi_rvalid,
-    input  logic                                             s_axi_rready,
-    output logic                   [                    7:0] s_axi_rid,
-    output logic                   [                  255:0] s_axi_rdata,
-    output logic                   [                    1:0] s_axi_rresp,
-    output logic                                             s_axi_rlast,
+    output logic                                          s_axi_rvalid,
+    input  logic                                          s_axi_rready,
+    output logic                   [                 7:0] s_axi_rid,
+    output logic                   [               255:0] s_axi_rdata,
+    output logic                   [                 1:0] s_axi_rresp,
+    output logic                                          s_axi_rlast,
     // entry state for the checker
-    output logic                   [lnd_pkg::RobEntries-1:0] rob_valid,
-    output logic                                             rob_release_valid,
-    output lnd_port_pkg::rob_idx_t                           rob_release_idx,
-    output logic                   [                    1:0] rob_out_count,
-    output logic                   [lnd_pkg::RobEntries-1:0] rob_head,
-    output logic                   [lnd_pkg::RobEntries-1:0] rob_first_in,
-    output logic                                             rob_pick_valid,
-    output lnd_port_pkg::rob_idx_t                           rob_pick_idx
+    output logic                   [         Entries-1:0] rob_valid,
+    output logic                                          rob_release_valid,
+    output logic                   [        IdxWidth-1:0] rob_release_idx,
+    output logic                   [                 1:0] rob_out_count,
+    output logic                   [         Entries-1:0] rob_head,
+    output logic                   [         Entries-1:0] rob_first_in,
+    output logic                                          rob_pick_valid,
+    output logic                   [        IdxWidth-1:0] rob_pick_idx
 );
 
   import lnd_pkg::*;
   import lnd_port_pkg::*;
 
+  typedef logic [IdxWidth-1:0] entry_idx_t;
+
   localparam int OutDepth = 3;
   localparam logic [2:0] OutDepthCount = 3'(unsigned'(OutDepth));
-  localparam int RamDepth = RobEntries * BeatsPerLine;
+  localparam int RamDepth = Entries * BeatsPerLine;
   localparam int PickGroups = 4;
-  localparam int GroupSize = RobEntries / PickGroups;
+  localparam int GroupSize = Entries / PickGroups;
   localparam int GroupIdxWidth = $clog2(PickGroups);
   localparam int MemberIdxWidth = $clog2(GroupSize);
 
@@ -52,20 +57,20 @@ module lnd_port_rob (
     logic last;
   } out_beat_t;
 
-  logic [RobEntries-1:0] entry_head;
-  logic [RobEntries-1:0][IdWidth-1:0] entry_id;
-  rob_seg_t [RobEntries-1:0] seg_q;
-  logic [RobEntries-1:0][BeatsPerLine-1:0] present_q;
-  logic [RobEntries-1:0][BeatsPerLine-1:0] error_q;
-  logic [RobEntries-1:0] first_in_q;
-  logic [RobEntries-1:0] single_q;
+  logic [Entries-1:0] entry_head;
+  logic [Entries-1:0][IdWidth-1:0] entry_id;
+  rob_seg_t [Entries-1:0] seg_q;
+  logic [Entries-1:0][BeatsPerLine-1:0] present_q;
+  logic [Entries-1:0][BeatsPerLine-1:0] error_q;
+  logic [Entries-1:0] first_in_q;
+  logic [Entries-1:0] single_q;
 
   logic arrive_valid;
-  rob_idx_t arrive_idx;
+  entry_idx_t arrive_idx;
   logic arrive_half;
 
-  logic [RobEntries-1:0] start_ready;
-  logic [RobEntries-1:0] start_grant;
+  logic [Entries-1:0] start_ready;
+  logic [Entries-1:0] start_grant;
   logic [PickGroups-1:0] group_ready;
   logic [PickGroups-1:0] group_grant;
   logic [PickGroups-1:0][GroupSize-1:0] member_grant;
@@ -74,23 +79,23 @@ module lnd_port_rob (
   logic [MemberIdxWidth-1:0] start_member;
   logic start_now;
   logic pick_valid_q;
-  rob_idx_t pick_idx_q;
-  logic [RobEntries-1:0] pick_hot_q;
+  entry_idx_t pick_idx_q;
+  logic [Entries-1:0] pick_hot_q;
   logic pick_single_q;
-  logic [RobEntries-1:0] arrive_hot;
+  logic [Entries-1:0] arrive_hot;
   logic pick_used;
   logic pick_load;
-  rob_idx_t start_idx;
+  entry_idx_t start_idx;
   logic start_bypass;
-  logic [RobEntries-1:0][BeatsPerLine-1:0] bypass_ok;
+  logic [Entries-1:0][BeatsPerLine-1:0] bypass_ok;
 
   logic seq_active_q;
-  rob_idx_t seq_idx_q;
+  entry_idx_t seq_idx_q;
   rob_seg_t seq_seg_q;
   logic seq_last_q;
 
   logic cur_valid;
-  rob_idx_t cur_idx;
+  entry_idx_t cur_idx;
   rob_seg_t cur_seg;
   logic cur_half;
   logic active_half;
@@ -118,7 +123,7 @@ module lnd_port_rob (
   logic push_second_valid;
 
   lnd_port_order #(
-      .Entries(RobEntries)
+      .Entries(Entries)
   ) u_order (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -135,7 +140,7 @@ module lnd_port_rob (
 
   // Take the response beat
   assign arrive_valid = xbar_port_rsp_valid;
-  assign arrive_idx   = xbar_port_rsp_beat.rob_idx;
+  assign arrive_idx   = entry_idx_t'(xbar_port_rsp_beat.rob_idx);
   assign arrive_half  = xbar_port_rsp_beat.beat;
 
   // Record entry fields, halves present and errors
@@ -159,8 +164,8 @@ module lnd_port_rob (
   // Note for each entry that the half of its first beat is in, so the start choice reads one
   // flop per entry instead of picking the half
   always_comb begin
-    for (int i = 0; i < RobEntries; i++) begin
-      arrive_hot[i] = arrive_valid && (arrive_idx == rob_idx_t'(unsigned'(i)));
+    for (int i = 0; i < Entries; i++) begin
+      arrive_hot[i] = arrive_valid && (arrive_idx == entry_idx_t'(unsigned'(i)));
     end
   end
 
@@ -171,8 +176,8 @@ module lnd_port_rob (
       first_in_q <= '0;
       single_q   <= '0;
     end else begin
-      for (int i = 0; i < RobEntries; i++) begin
-        if (port_rob_alloc_valid && (rob_port_alloc_idx == rob_idx_t'(unsigned'(i)))) begin
+      for (int i = 0; i < Entries; i++) begin
+        if (port_rob_alloc_valid && (rob_port_alloc_idx == entry_idx_t'(unsigned'(i)))) begin
           first_in_q[i] <= 1'b0;
           single_q[i]   <= (port_rob_alloc_seg.beats == SegOneBeat);
         end else if (arrive_hot[i] && (arrive_half == seg_q[i].offset[LineOffsetBits-1])) begin
@@ -200,9 +205,9 @@ module lnd_port_rob (
   // line being sent nor the one already picked. The pick is held one-hot, so it needs no
   // compare.
   always_comb begin
-    for (int i = 0; i < RobEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       start_ready[i] = rob_valid[i] && entry_head[i] && first_in_q[i] && !pick_hot_q[i] &&
-          !(seq_active_q && (seq_idx_q == rob_idx_t'(unsigned'(i))));
+          !(seq_active_q && (seq_idx_q == entry_idx_t'(unsigned'(i))));
     end
   end
 
@@ -280,7 +285,7 @@ module lnd_port_rob (
   // An oldest line whose first half arrives now starts from the link. Whether each entry
   // would start on each half is formed from flops first, so the arriving index selects one bit.
   always_comb begin
-    for (int i = 0; i < RobEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       for (int h = 0; h < BeatsPerLine; h++) begin
         bypass_ok[i][h] = rob_valid[i] && entry_head[i] &&
             (seg_q[i].offset[LineOffsetBits-1] == 1'(unsigned'(h)));
