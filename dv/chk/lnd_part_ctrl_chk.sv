@@ -36,16 +36,24 @@ module lnd_part_ctrl_chk
   localparam logic [ApbAddrWidth-1:0] CommitCtrlOffset = 12'h010;
   localparam logic [ApbAddrWidth-1:0] MaintCmdOffset = 12'h060;
   localparam logic [ApbAddrWidth-1:0] PfCtrlOffset = 12'h07C;
+  localparam logic [ApbAddrWidth-1:0] ShadowMaskOffset = 12'h040;
+  localparam int ShadowBankBits = PartIdxWidth + 2;
+  localparam int ArmBit = 0;
   localparam int CommitBit = 1;
 
   logic access;
   logic write_done;
   logic sw_commit;
+  logic write_arm;
+  logic write_shadow;
   part_masks_t lost_ways;
 
   assign access = psel && penable && pready;
   assign write_done = access && pwrite && !pslverr;
   assign sw_commit = access && pwrite && paddr == CommitCtrlOffset && pwdata[CommitBit];
+  assign write_arm = write_done && paddr == CommitCtrlOffset && pwdata[ArmBit] && !pwdata[CommitBit];
+  assign write_shadow = write_done && paddr[ApbAddrWidth-1:ShadowBankBits] ==
+      ShadowMaskOffset[ApbAddrWidth-1:ShadowBankBits];
 
   always_comb begin
     for (int part = 0; part < NumParts; part++) begin
@@ -86,6 +94,12 @@ module lnd_part_ctrl_chk
   else $error("lnd_part_ctrl: active masks changed outside a commit");
   assert property (@(posedge clk) disable iff (!rst_n) commit |=> ctrl_port_masks == $past(shadow))
   else $error("lnd_part_ctrl: commit did not copy the shadow masks");
+
+  // The armed shadow set changes only by its own writes, and only a COMMIT_CTRL write arms
+  assert property (@(posedge clk) disable iff (!rst_n) !write_shadow |=> $stable(shadow))
+  else $error("lnd_part_ctrl: shadow masks changed without a write");
+  assert property (@(posedge clk) disable iff (!rst_n) !arm |=> !arm || $past(write_arm))
+  else $error("lnd_part_ctrl: armed without a COMMIT_CTRL write");
 
   // A commit disarms unless software writes the arm bit in that cycle
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,6 +6,7 @@ module lnd_port_chk (
     input logic                                                clk,
     input logic                                                rst_n,
     input logic                                                ctrl_port_enable,
+    input lnd_pkg::part_masks_t                                ctrl_port_masks,
     // AXI4 slave
     input logic                                                s_axi_awvalid,
     input logic                                                s_axi_awready,
@@ -52,6 +53,7 @@ module lnd_port_chk (
     input lnd_pkg::wack_t           [  lnd_pkg::NumSlices-1:0] xbar_port_wack,
     // internal state
     input logic                                                rob_alloc_valid,
+    input lnd_port_pkg::read_seg_t                             read_seg,
     input lnd_port_pkg::rob_idx_t                              rob_alloc_idx,
     input logic                     [ lnd_pkg::RobEntries-1:0] rob_valid,
     input logic                                                rob_release_valid,
@@ -274,6 +276,133 @@ module lnd_port_chk (
       write_mask_known_q[track_idx_t'(port_xbar_req_flit.hdr.tag)] |->
       port_xbar_req_flit.hdr.mask == write_mask_q[track_idx_t'(port_xbar_req_flit.hdr.tag)])
   else $error("port: write line requests of one burst with different masks");
+
+  // Mask snapshots taken at the address handshakes, in handshake order
+  way_mask_t read_snap_q[$];
+  way_mask_t write_snap_q[$];
+  way_mask_t [WriteBursts-1:0] write_snap_of_q;
+  way_mask_t aw_snap;
+  way_mask_t write_snap_front;
+  logic read_snap_any;
+  way_mask_t read_snap_front;
+  logic aw_handshake;
+  lnd_pkg::axuser_t aw_user;
+  lnd_pkg::axuser_t ar_user;
+
+  assign aw_handshake = s_axi_awvalid && s_axi_awready;
+  assign aw_user = lnd_pkg::axuser_t'(s_axi_awuser);
+  assign ar_user = lnd_pkg::axuser_t'(s_axi_aruser);
+  assign aw_snap = ctrl_port_masks[aw_user.part];
+
+  always_comb begin
+    read_snap_any = read_snap_q.size() != 0;
+    read_snap_front = read_snap_any ? read_snap_q[0] : '0;
+    write_snap_front = (write_snap_q.size() != 0) ? write_snap_q[0] : aw_snap;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_snap_q.delete();
+      write_snap_q.delete();
+    end else begin
+      if (link_taken && !port_xbar_req_flit.hdr.write && link_read_first_q && read_snap_any) begin
+        void'(read_snap_q.pop_front());
+      end
+      if (ar_handshake) begin
+        read_snap_q.push_back(ctrl_port_masks[ar_user.part]);
+      end
+      if (track_alloc_valid) begin
+        write_snap_of_q[track_alloc_idx] <= write_snap_front;
+      end
+      if (track_alloc_valid && write_snap_q.size() != 0) begin
+        void'(write_snap_q.pop_front());
+      end
+      if (aw_handshake && !(track_alloc_valid && write_snap_q.size() == 0)) begin
+        write_snap_q.push_back(aw_snap);
+      end
+    end
+  end
+
+  // Every line request carries the active mask of its partition at its burst's handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_taken && !port_xbar_req_flit.hdr.write && link_read_first_q |->
+      read_snap_any && port_xbar_req_flit.hdr.mask == read_snap_front)
+  else $error("port: read mask differs from the snapshot at its AR handshake");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_taken && port_xbar_req_flit.hdr.write |->
+      port_xbar_req_flit.hdr.mask == write_snap_of_q[track_idx_t'(port_xbar_req_flit.hdr.tag)])
+  else $error("port: write mask differs from the snapshot at its AW handshake");
+
+  // Reference of the ROB: lines of each ID in allocation order, with the data that arrived
+  // for each, so that every line leaves once, whole and in same-ID order
+  int rob_serial_q;
+  int rob_serial_of[RobEntries];
+  int rob_lines_q[256][$];
+  rob_seg_t rob_seg_of[int];
+  logic [DataWidth-1:0] rob_data_of[int][BeatsPerLine];
+  logic rob_error_of[int][BeatsPerLine];
+  logic rob_line_expected;
+  int rob_front;
+  logic rob_front_half;
+  logic [DataWidth-1:0] rob_front_data;
+  logic rob_front_error;
+  rob_seg_t rob_seg;
+  int rob_line;
+
+  always_comb begin
+    rob_line_expected = rob_lines_q[s_axi_rid].size() != 0;
+    rob_front = rob_line_expected ? rob_lines_q[s_axi_rid][0] : -1;
+    rob_front_half = 1'b0;
+    rob_front_data = '0;
+    rob_front_error = 1'b0;
+    if (rob_line_expected && rob_seg_of.exists(rob_front)) begin
+      rob_front_half  = rob_seg_of[rob_front].offset[LineOffsetBits-1];
+      rob_front_data  = rob_data_of[rob_front][rob_front_half];
+      rob_front_error = rob_error_of[rob_front][rob_front_half];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 256; i++) begin
+        rob_lines_q[i].delete();
+      end
+      rob_seg_of.delete();
+      rob_data_of.delete();
+      rob_error_of.delete();
+      rob_serial_q = 0;
+    end else begin
+      if (r_handshake && rob_line_expected) begin
+        rob_seg = rob_seg_of[rob_front];
+        if (rob_seg.beats == SegOneBeat) begin
+          void'(rob_lines_q[s_axi_rid].pop_front());
+          rob_seg_of.delete(rob_front);
+          rob_data_of.delete(rob_front);
+          rob_error_of.delete(rob_front);
+        end else begin
+          rob_seg.offset = offset_step(rob_seg.offset, rob_seg.size, rob_seg.offset_wrap);
+          rob_seg.beats = rob_seg.beats - 1'b1;
+          rob_seg_of[rob_front] = rob_seg;
+        end
+      end
+      if (xbar_port_rsp_valid) begin
+        rob_line = rob_serial_of[xbar_port_rsp_beat.rob_idx];
+        rob_data_of[rob_line][xbar_port_rsp_beat.beat] = xbar_port_rsp_beat.data;
+        rob_error_of[rob_line][xbar_port_rsp_beat.beat] = xbar_port_rsp_beat.slverr;
+      end
+      if (rob_alloc_valid) begin
+        rob_serial_of[rob_alloc_idx] = rob_serial_q;
+        rob_lines_q[read_seg.id].push_back(rob_serial_q);
+        rob_seg_of[rob_serial_q] = read_seg.rob;
+        rob_serial_q = rob_serial_q + 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_handshake |-> rob_line_expected && s_axi_rdata == rob_front_data &&
+      s_axi_rresp == (rob_front_error ? RespSlvErr : RespOkay))
+  else $error("port: R beat is not the next beat of the oldest line of its ID");
 
   // RLAST on exactly the last beat of each burst, per ID in AR order
   always_comb begin

@@ -87,7 +87,12 @@ bind lnd_tag_pipe lnd_tag_pipe_chk #(
     .slot_s1             (slot_s1_q),
     .count_inc_s2        (count_inc_s2),
     .count_dec_s2        (count_dec_s2),
-    .credit_ok           (tag_mshr_credit_ok)
+    .credit_ok           (tag_mshr_credit_ok),
+    .src_valid           (u_issue.src_valid_s0),
+    .src_set             (u_issue.src_set_s0),
+    .src_rsp             (u_issue.issue_pipe_rsp_s0),
+    .src_halves          (u_issue.issue_pipe_halves_s0),
+    .src_gnt             (u_issue.gnt_s0)
 );
 
 bind lnd_mshr lnd_mshr_chk u_lnd_mshr_chk (

@@ -62,8 +62,19 @@ module lnd_tag_pipe_chk
     // counters and credits
     input logic                                              count_inc_s2,
     input way_mask_t                                         count_dec_s2,
-    input logic       [       NumPorts-1:0]                  credit_ok
+    input logic       [       NumPorts-1:0]                  credit_ok,
+    // slot candidates and grant at S0
+    input logic       [     NumSources-1:0]                  src_valid,
+    input set_idx_t   [     NumSources-1:0]                  src_set,
+    input logic       [     NumSources-1:0]                  src_rsp,
+    input halves_t    [     NumSources-1:0]                  src_halves,
+    input logic       [     NumSources-1:0]                  src_gnt
 );
+
+  // Slot bounds proved on the arbiter, counted in cycles an offer waits without a grant
+  localparam int WalkBound = 9;
+  localparam int PortBound = 11;
+  localparam int WaitWidth = 5;
 
   logic alloc_s2;
   logic [NumPorts-1:0] waiting_q;
@@ -222,6 +233,57 @@ module lnd_tag_pipe_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         credit_ok[port] == (credit[port] >= CreditWidth'(BeatsPerLine)))
     else $error("lnd_tag_pipe: credit flag of port %0d out of step", port);
+  end
+
+  // The walker waits fewer than WalkBound cycles for a slot, whatever else is offered
+  logic [WaitWidth-1:0] walk_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_wait_q <= '0;
+    end else if (!clear_done || !src_valid[SrcWalk] || src_gnt[SrcWalk]) begin
+      walk_wait_q <= '0;
+    end else if (walk_wait_q != '1) begin
+      walk_wait_q <= walk_wait_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) walk_wait_q < WaitWidth'(WalkBound))
+  else $error("lnd_tag_pipe: walk slot waited %0d cycles", walk_wait_q);
+
+  // A port request with credit, with no install, replay or prefill offered and no other
+  // candidate in its bank, waits fewer than PortBound cycles
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port_wait
+    logic free;
+    logic [WaitWidth-1:0] wait_q;
+
+    always_comb begin
+      free = !src_valid[SrcInstall] && !src_valid[SrcReplay] && !src_valid[SrcPrefill] &&
+          !(src_rsp[SrcPort+port] &&
+            credit[port] < CreditWidth'(beats_of(src_halves[SrcPort+port])));
+      for (int src = 0; src < NumSources; src++) begin
+        if (src != SrcPort + port && src_valid[src] && bank_of(
+                src_set[src]
+            ) == bank_of(
+                src_set[SrcPort+port]
+            )) begin
+          free = 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= '0;
+      end else if (!clear_done || !src_valid[SrcPort+port] || src_gnt[SrcPort+port] || !free) begin
+        wait_q <= '0;
+      end else if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q < WaitWidth'(PortBound))
+    else $error("lnd_tag_pipe: request of port %0d waited %0d cycles for a slot", port, wait_q);
   end
 
   function automatic bit tag_evict_alloc_ok(logic alloc_valid, data_op_t op);

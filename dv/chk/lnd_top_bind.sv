@@ -26,6 +26,7 @@ bind lnd_xbar_in_queue lnd_xbar_in_queue_chk #(
     .link_queue_reserve       (link_queue_reserve),
     .queue_link_space         (queue_link_space),
     .link_queue_push          (link_queue_push),
+    .link_queue_req           (link_queue_req),
     .xbar_slice_req_valid     (xbar_slice_req_valid),
     .xbar_slice_req           (xbar_slice_req),
     .slice_xbar_req_issue     (slice_xbar_req_issue),

@@ -15,6 +15,7 @@ module lnd_xbar_in_queue_chk
     input logic                                             link_queue_reserve,
     input logic                                             queue_link_space,
     input logic                                             link_queue_push,
+    input line_req_t                                        link_queue_req,
     input logic                                             xbar_slice_req_valid,
     input line_req_t                                        xbar_slice_req,
     input logic                                             slice_xbar_req_issue,
@@ -162,6 +163,59 @@ module lnd_xbar_in_queue_chk
         slice_xbar_req_rewind |=> data_issue_ptr[half] == data_commit_ptr[half])
     else $error("lnd_xbar_in_queue: rewind did not return the data of half %0d", half);
   end
+
+  // Reference queue of the pushed requests; the issue position returns to the oldest on a
+  // rewind, and a commit removes the oldest
+  line_req_t model_q[$];
+  int unsigned model_issued;
+  logic model_waiting;
+  line_req_t model_next;
+
+  // A half that the request does not write carries no data
+  function automatic line_req_t shown(line_req_t req);
+    line_req_t result;
+    result = req;
+    for (int half = 0; half < BeatsPerLine; half++) begin
+      if (!(req.hdr.write && req.hdr.halves[half])) begin
+        result.data[half*DataWidth+:DataWidth] = '0;
+        result.strb[half*StrbWidth+:StrbWidth] = '0;
+      end
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    model_waiting = model_issued < model_q.size();
+    model_next = shown(model_waiting ? model_q[model_issued] : link_queue_req);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_q.delete();
+      model_issued <= 0;
+    end else begin
+      if (slice_xbar_req_rewind) begin
+        model_issued <= 0;
+      end else if (slice_xbar_req_issue && xbar_slice_req_valid) begin
+        model_issued <= model_issued + 1 - 32'(slice_xbar_req_commit);
+      end else if (slice_xbar_req_commit) begin
+        model_issued <= model_issued - 1;
+      end
+      if (slice_xbar_req_commit && model_q.size() != 0) begin
+        void'(model_q.pop_front());
+      end
+      if (link_queue_push) begin
+        model_q.push_back(link_queue_req);
+      end
+    end
+  end
+
+  // Every pushed request is presented whole, in push order, until the slice commits it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xbar_slice_req_valid |-> (model_waiting || link_queue_push) && xbar_slice_req == model_next)
+  else $error("lnd_xbar_in_queue: presented request differs from the next one due");
+  assert property (@(posedge clk) disable iff (!rst_n) model_waiting |-> xbar_slice_req_valid)
+  else $error("lnd_xbar_in_queue: a held request that is not issued is not presented");
 
   // After a rewind the oldest held entry is presented
   assert property (@(posedge clk) disable iff (!rst_n)
