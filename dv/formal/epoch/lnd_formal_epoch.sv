@@ -4,38 +4,38 @@ module lnd_formal_epoch
   import lnd_pkg::*;
   import lnd_port_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
+    input logic                                        clk,
+    input logic                                        rst_n,
     // APB master
-    input logic                          psel,
-    input logic                          penable,
-    input logic                          pwrite,
-    input logic       [ApbAddrWidth-1:0] paddr,
-    input logic       [ApbDataWidth-1:0] pwdata,
-    input logic                          frame_sync,
-    input logic                          port_enable,
+    input logic                                        psel,
+    input logic                                        penable,
+    input logic                                        pwrite,
+    input logic                     [ApbAddrWidth-1:0] paddr,
+    input logic                     [ApbDataWidth-1:0] pwdata,
+    input logic                                        frame_sync,
+    input logic                                        port_enable,
     // read and write address channels of one port
-    input logic                          s_axi_arvalid,
-    input logic       [             7:0] s_axi_arid,
-    input logic       [            39:0] s_axi_araddr,
-    input logic       [             7:0] s_axi_arlen,
-    input logic       [             2:0] s_axi_arsize,
-    input logic       [             1:0] s_axi_arburst,
-    input logic       [             4:0] s_axi_aruser,
-    input logic                          read_seg_take,
-    input logic                          s_axi_awvalid,
-    input logic       [             7:0] s_axi_awid,
-    input logic       [            39:0] s_axi_awaddr,
-    input logic       [             7:0] s_axi_awlen,
-    input logic       [             2:0] s_axi_awsize,
-    input logic       [             1:0] s_axi_awburst,
-    input logic       [             4:0] s_axi_awuser,
-    input logic                          s_axi_wvalid,
-    input logic       [           255:0] s_axi_wdata,
-    input logic       [            31:0] s_axi_wstrb,
-    input logic                          track_alloc_ready,
-    input lnd_port_pkg::track_idx_t      track_alloc_idx,
-    input logic                          write_line_pop
+    input logic                                        s_axi_arvalid,
+    input logic                     [             7:0] s_axi_arid,
+    input logic                     [            39:0] s_axi_araddr,
+    input logic                     [             7:0] s_axi_arlen,
+    input logic                     [             2:0] s_axi_arsize,
+    input logic                     [             1:0] s_axi_arburst,
+    input logic                     [             4:0] s_axi_aruser,
+    input logic                                        read_seg_take,
+    input logic                                        s_axi_awvalid,
+    input logic                     [             7:0] s_axi_awid,
+    input logic                     [            39:0] s_axi_awaddr,
+    input logic                     [             7:0] s_axi_awlen,
+    input logic                     [             2:0] s_axi_awsize,
+    input logic                     [             1:0] s_axi_awburst,
+    input logic                     [             4:0] s_axi_awuser,
+    input logic                                        s_axi_wvalid,
+    input logic                     [           255:0] s_axi_wdata,
+    input logic                     [            31:0] s_axi_wstrb,
+    input logic                                        track_alloc_ready,
+    input lnd_port_pkg::track_idx_t                    track_alloc_idx,
+    input logic                                        write_line_pop
 );
 
   localparam logic [ApbAddrWidth-1:0] CommitCtrlOffset = 12'h010;
@@ -228,6 +228,10 @@ module lnd_formal_epoch
   logic write_seen_q;
   way_mask_t read_expect_q;
   way_mask_t write_expect_q;
+  axuser_t ar_user;
+  axuser_t aw_user;
+  assign ar_user = axuser_t'(s_axi_aruser);
+  assign aw_user = axuser_t'(s_axi_awuser);
   assign ar_handshake = s_axi_arvalid && s_axi_arready;
   assign aw_handshake = s_axi_awvalid && s_axi_awready;
 
@@ -243,11 +247,11 @@ module lnd_formal_epoch
     end else begin
       if (ar_handshake && s_axi_arid == TrackedId) begin
         read_seen_q   <= 1'b1;
-        read_expect_q <= active_q[axuser_t'(s_axi_aruser).part];
+        read_expect_q <= active_q[ar_user.part];
       end
       if (aw_handshake && s_axi_awid == TrackedId) begin
         write_seen_q   <= 1'b1;
-        write_expect_q <= active_q[axuser_t'(s_axi_awuser).part];
+        write_expect_q <= active_q[aw_user.part];
       end
     end
   end

@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 11
+aigsmt none
 
 [engines]
 abc bmc3

@@ -143,7 +143,8 @@ module lnd_formal_slot
   assign rmw_valid = {rmw_valid_q, valid_s1_q && partial_s1_q};
   assign rmw_set   = {rmw_set_q, set_s1_q};
 
-  // An offer stays unchanged until it is granted
+  // The walker's offer and the followed request stay unchanged until granted; every other
+  // candidate may change in any cycle
   logic [NumSources-1:0] offer_q;
   logic [NumSources-1:0][2:0] offer_set_q;
   logic [NumSources-1:0] offer_rsp_q;
@@ -160,7 +161,7 @@ module lnd_formal_slot
 
   always_comb begin
     for (int src = 0; src < NumSources; src++) begin
-      if (offer_q[src]) begin
+      if (offer_q[src] && (src == SrcWalk || src == SrcPort + int'(tracked_port))) begin
         assume (src_valid[src] && src_set_low[src] == offer_set_q[src]);
         assume (src_rsp[src] == offer_rsp_q[src] && src_port[src] == offer_port_q[src]);
         assume (src_halves[src] == offer_halves_q[src]);
