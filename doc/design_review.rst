@@ -96,7 +96,8 @@ First review
      - high
      - SECDED in S4, empty queues and the ROB RAM bypassed for the oldest
        line of an ID, R starts on the first beat. The budget is 12.
-     - Top tests ``top_latency`` and ``top_latency_1024`` (11 cycles measured)
+     - Top tests ``top_latency`` and ``top_latency_1024`` (11 cycles measured);
+       reorder buffer proof ``rob`` (``make formal``) for the bypassed start
    * - 10
      - 16 eviction entries held about 206 cycles give 0.078 lines per cycle
        per slice, half of what 32 MSHRs fetch.
@@ -260,7 +261,7 @@ requirements. These findings held.
      - Headers and write data are kept in separate stores. Reads take no
        data storage, and the data store is sized by the throughput test.
      - Crossbar tests ``xbar_16`` and ``xbar_one_slot``; top test
-       ``top_throughput``
+       ``top_throughput``; input queue proof ``in_queue`` (``make formal``)
    * - 19
      - The whole block met 2.604 ns only by the synthesis layout estimate.
        With ideal clocks it failed by 507 ps in the victim choice, the
@@ -279,7 +280,8 @@ requirements. These findings held.
      - medium
      - The guarantee is stated in the specification (Progress under load)
        and measured.
-     - Top test ``top_fairness``
+     - Top test ``top_fairness``; slot proofs ``walk`` and ``port``
+       (``make formal``), and the counterexample ``contended``
 
 Review of the walk, prefill and replay rules
 --------------------------------------------

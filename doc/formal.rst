@@ -1,0 +1,277 @@
+Formal proofs
+=============
+
+The formal proofs take the real RTL of a unit, or of two units together, and
+wrap it in a small harness (``dv/formal/NAME/lnd_formal_NAME.sv``) that drives
+its inputs freely within a few stated assumptions. Each harness keeps a
+reference model or a followed request in registers of its own and states
+every property as a one-expression assertion, which is what Yosys takes
+through ``read_slang``. SymbiYosys runs each harness at reduced sizes. The
+same properties are also written as concurrent SVA in the bound checkers, so
+that they run in every simulation.
+
+Running the proofs
+------------------
+
+``make formal`` runs every ``dv/formal/*/*.sby`` with ``dv/formal/run.py``,
+at most four at a time (``FORMAL_JOBS``). The runner prints each proof with
+its result and time, and the step fails on anything but PASS: a
+counterexample, an engine error, an undecided induction or a time-out
+(``FORMAL_TIMEOUT``, 240 s a proof). Work folders and logs are in
+``build/formal``. A proof file marked ``# expect: FAIL`` holds a known
+counterexample; it runs, is listed as ``KNOWN-FAIL`` and is not counted.
+
+``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` (file, old
+line, new line) to a copy of ``rtl/`` and ``dv/formal/``, runs the row's proof
+on the copy and passes only if that proof reports FAIL. It is not part of CI.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Proof
+     - Units
+     - Sizes
+     - Kind
+     - Engine
+     - Time
+   * - ``epoch/epoch.sby``
+     - ``lnd_part_ctrl``, ``lnd_port_rsplit``, ``lnd_port_wsplit``
+     - Full size
+     - Unbounded (PDR)
+     - ``abc pdr``
+     - 36 s
+   * - ``in_queue/in_queue.sby``
+     - ``lnd_xbar_in_queue``
+     - ``Depth`` 3, ``DataDepth`` 2
+     - Bounded, depth 11
+     - ``abc bmc3``
+     - 21 s
+   * - ``rob/rob.sby``
+     - ``lnd_port_rob``
+     - ``Entries`` 8, IDs 0 and 1
+     - Bounded, depth 9
+     - ``abc bmc3``
+     - 53 s
+   * - ``slot/walk.sby``
+     - ``lnd_tag_pipe_arb``
+     - Full size, 8 sets
+     - k-induction, depth 16
+     - ``smtbmc yices``
+     - 8 s
+   * - ``slot/port.sby``
+     - ``lnd_tag_pipe_arb``
+     - Full size, 8 sets
+     - k-induction, depth 16
+     - ``smtbmc yices``
+     - 26 s
+   * - ``slot/contended.sby``
+     - ``lnd_tag_pipe_arb``
+     - Full size, 8 sets
+     - Known counterexample
+     - ``smtbmc yices``
+     - 7 s
+
+The times are those of one ``make formal FORMAL_JOBS=2`` run, which took
+93 s in all on a machine shared with other work.
+
+Epoch commit
+------------
+
+The harness holds partition control with idle slices and engines, and the read
+and write splitters of one port, which take the mask snapshot. It models the
+APB master (``penable`` only with ``psel``, an access phase after each setup
+phase, address and data held), and keeps its own copy of the arm bit, the
+shadow set and the active set, written from the APB writes that complete
+without ``pslverr`` and committed on ``frame_sync`` while armed or on a
+``COMMIT_CTRL`` write with the commit bit. The proof shows that:
+
+- the active masks always equal the model's active set,
+- they change only in the cycle after a commit, and then take the shadow set
+  of the commit cycle,
+- every read segment of the followed read burst (the one burst with ARID 1)
+  carries the active mask of its partition at its AR handshake,
+- every write line of the followed write burst (AWID 1, given tracker 1)
+  carries the active mask of its partition at its AW handshake.
+
+The block has one active set, ``active_q`` in ``lnd_part_ctrl``, and
+``lnd_llc`` connects it as ``ctrl_port_masks`` to the four ports, the
+maintenance engine and the stash engine. The slices keep no masks; a lookup
+uses the mask in its request header. Every port and slice therefore sees a
+commit in the same cycle, and one request is looked up under the one mask that
+its burst took at the handshake.
+
+The harness leaves out the link register of the port, which copies the
+segment's mask into the flit, the write splitter's queue beyond its output,
+the register reads, the counters and error logs, and a reset after the first
+cycle. The port checker covers the link with the SVA listed below.
+
+Crossbar input queue
+--------------------
+
+The harness drives the queue as the request link does: a request reserves at
+the link handshake when the queue shows space for it and its write halves,
+and is pushed in the next cycle, and a push into another slice's queue
+replaces the link's copy of the last pushed request. Each request carries its
+sequence number in the low bits of its line address, and a followed request
+(any sequence number, held for the run) is recorded with its header fields
+and the low 8 data bits and 4 strobe bits of each half. The slice side issues
+only a presented request and commits or rewinds only issued ones, never both
+in one cycle. The proof shows that:
+
+- the presented request is always the next one due, in push order, so that a
+  rewind presents the oldest uncommitted request again and a commit never
+  skips or repeats one,
+- a request that is pushed and not issued is presented,
+- the followed request is presented with its own header, data and strobes,
+  and without data in a half that it does not write,
+- the queue shows space exactly while fewer than ``Depth`` requests are
+  reserved and not committed.
+
+The proof is bounded at depth 11, the deepest that fits the time of ``make
+formal``. Fault f03 below shows that it reaches the forward of a slot written
+in the cycle it is read. Only the compared data bits are driven. A PDR run of
+the same harness at ``Depth`` 2 and ``DataDepth`` 1 proved the properties
+without a bound in 681 s, too long for ``make formal``, and no target repeats
+it. The proof writes no trace (``aigsmt none``), because sby stops with an
+error while it converts a ``bmc3`` trace of this harness. To see a
+counterexample, run the harness with the engine ``smtbmc yices``.
+
+Reorder buffer
+--------------
+
+The buffer takes a parameter ``Entries`` (default ``RobEntries``, 64) for this
+proof, which runs it with 8 entries in four pick groups of two. The harness allocates lines of IDs 0 and 1 with
+32-byte beats, one half or both halves from the lower one, and answers every
+half a line needs exactly once, in any order and at any time later, with the
+line's number and the half in the low data bits and a free error flag.
+``RREADY`` is free. A followed line (any line number) is checked as it
+leaves on R:
+
+- its beats leave with its own ID, only after every beat of every older
+  line of that ID,
+- no beat of it leaves twice, each is the half due next, and ``RRESP``
+  carries that half's own error,
+- ``RLAST`` is set on its last beat exactly when it ends its burst,
+- no younger line of its ID leaves before it has left whole.
+
+The proof is bounded at depth 9, the deepest that fits the time of ``make
+formal``. Fault f04 shows that it reaches two lines of one ID, and a cover
+run of the harness, which is not part of ``make formal``, reached a line
+started from the response link in step 3 and one started from the RAM in step
+6. It leaves
+out narrow and wrapping beats, more than two IDs, and the claim that a line
+leaves at all. The simulation SVA covers every size and ID.
+
+Walk slot
+---------
+
+The harness holds the slot arbiter of the tag pipeline at full size and builds
+the state it reads from its own grants: the slot in S1 with its set, port and
+two-beat flag, and the partial writes tracked from S1 to S5 with the bank of
+the one in S3. A granted port slot may be squashed, and a partial write may
+leave the tracking at S1 or S2, as a reject does. Every candidate is free
+and may change in any cycle, with sets drawn from eight sets of all four
+banks, except that the walker holds its offer unchanged until it is granted.
+The state clear is done.
+
+The walker is granted a slot within 9 cycles of its offer: it waits at most 8
+cycles, whatever the installs, replays, prefill and ports offer. The
+arbiter puts a walker first once it has waited three cycles, but only while
+its set and bank are free, so the cycles beyond three are those in which a
+slot ahead holds them, such as a partial write on its way to its S6 write. A
+bound of 8 fails with a counterexample, so 9 is exact.
+
+Port slot
+---------
+
+The same harness follows the request of one port, which the input queue holds
+unchanged until it issues. The downstream answers in
+time: the port's response credit never falls while its request waits (only
+its own slots take that credit) and is short for at most 4 cycles in a row.
+Installs, replays and prefill are not offered, because they go ahead of every
+port by design and their number is bounded by the MSHRs and the prefill queue,
+not by the arbiter. No other source offers a slot in the followed request's
+bank while it waits. Under these conditions the request issues within 11
+cycles of its offer (it waits at most 10). A bound of 9 fails with a
+counterexample, and 10 is left undecided by the induction.
+
+Without the bank condition the bound does not hold, and
+``slot/contended.sby`` keeps a counterexample in which the followed request
+waits 11 cycles while other ports send slots, partial writes among them, to
+its bank. A bounded run of the same harness with a bound of 26 cycles also
+failed (depth 30, 171 s, not part of ``make formal``). Reasoning on the
+round-robin arbiter shows that the wait has no bound. Port 0 waits for set X,
+port 3 sends a full-line write to set X every other cycle, and port 1 sends a
+request to another set in the cycles between. While port 3's slot holds set X
+in S1, only port 1 is eligible, and its grant moves the pointer past port 0.
+In the next cycle ports 0 and 3 are both eligible, port 3 is ahead of the
+pointer and is granted, and its slot holds set X again. The pattern repeats,
+so a port can wait without bound behind a set that two other ports keep
+busy.
+
+Checker assertions
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Concurrent SVA
+   * - Epoch commit
+     - ``lnd_part_ctrl_chk``: commit only on an armed frame sync or the
+       software command, masks stable outside a commit, the shadow set taken
+       at a commit, the shadow set changed only by its writes, the arm bit set
+       only by a ``COMMIT_CTRL`` write. ``lnd_port_chk``: every read and write
+       line request carries the mask of its partition at its burst's
+       handshake, and one mask for every line of a burst
+   * - Input queue
+     - ``lnd_xbar_in_queue_chk``: a reference queue of the pushed requests,
+       the presented request equal to the next one due, a held request not
+       issued always presented, with the pointer and slot invariants
+   * - Reorder buffer
+     - ``lnd_port_chk``: a reference of the lines of each ID with the data
+       that arrived for them, and every R beat equal to the next beat of the
+       oldest line of its ID, with its error
+   * - Walk and port slots
+     - ``lnd_tag_pipe_chk``: the walker waits fewer than 9 cycles, and a port
+       request with credit, with no install, replay or prefill offered and
+       no other candidate in its bank, waits fewer than 11 cycles
+
+Planted faults
+--------------
+
+.. list-table:: ``make formal-faults``
+   :header-rows: 1
+
+   * - Fault
+     - Proof
+     - Change
+     - Outcome
+   * - f01
+     - Epoch commit
+     - ``lnd_part_ctrl``: a frame sync commits without the arm bit
+     - FAIL, caught
+   * - f02
+     - Epoch commit
+     - ``lnd_port_rsplit``: a segment takes the live mask instead of the
+       snapshot
+     - FAIL, caught
+   * - f03
+     - Input queue
+     - ``lnd_xbar_in_queue``: a slot written in its read cycle is read from the
+       store instead of the link's copy
+     - FAIL, caught
+   * - f04
+     - Reorder buffer
+     - ``lnd_port_order``: every new line is made the head of its ID
+     - FAIL, caught
+   * - f05
+     - Walk slot
+     - ``lnd_tag_pipe_arb``: an urgent walker yields to eligible ports
+     - FAIL, caught
+   * - f06
+     - Port slot
+     - ``lnd_tag_pipe_arb``: the port round-robin pointer never moves
+     - FAIL, caught
+
+.. include:: formal_hazards.rst
