@@ -400,7 +400,7 @@ module lnd_port_chk (
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_handshake |-> rob_line_expected && s_axi_rdata == rob_front_data &&
+      r_handshake |-> rob_line_expected && s_axi_rdata === rob_front_data &&
       s_axi_rresp == (rob_front_error ? RespSlvErr : RespOkay))
   else $error("port: R beat is not the next beat of the oldest line of its ID");
 

@@ -210,9 +210,10 @@ module lnd_xbar_in_queue_chk
     end
   end
 
-  // Every pushed request is presented whole, in push order, until the slice commits it
+  // Every pushed request is presented whole, in push order, until the slice commits it. Bytes
+  // without strobe may be unknown, so the compare takes them as they are.
   assert property (@(posedge clk) disable iff (!rst_n)
-      xbar_slice_req_valid |-> (model_waiting || link_queue_push) && xbar_slice_req == model_next)
+      xbar_slice_req_valid |-> (model_waiting || link_queue_push) && xbar_slice_req === model_next)
   else $error("lnd_xbar_in_queue: presented request differs from the next one due");
   assert property (@(posedge clk) disable iff (!rst_n) model_waiting |-> xbar_slice_req_valid)
   else $error("lnd_xbar_in_queue: a held request that is not issued is not presented");
