@@ -13,8 +13,9 @@ that they run in every simulation.
 Running the proofs
 ------------------
 
-``make formal`` runs every ``dv/formal/*/*.sby`` with ``dv/formal/run.py``,
-at most four at a time (``FORMAL_JOBS``). The runner prints each proof with
+You run the proofs with ``make formal``, which starts every
+``dv/formal/*/*.sby`` through ``dv/formal/run.py``, at most four at a time
+(``FORMAL_JOBS``). The runner prints each proof with
 its result and time, and the step fails on anything but PASS: a
 counterexample, an engine error, an undecided induction or a time-out
 (``FORMAL_TIMEOUT``, 240 s a proof). Work folders and logs are in
@@ -127,25 +128,25 @@ in one cycle. The proof shows that:
 - the queue shows space exactly while fewer than ``Depth`` requests are
   reserved and not committed.
 
-The proof is bounded at depth 11, the deepest that fits the time of ``make
-formal``. Fault f03 below shows that it reaches the forward of a slot written
-in the cycle it is read. Only the compared data bits are driven. A PDR run of
-the same harness at ``Depth`` 2 and ``DataDepth`` 1 proved the properties
-without a bound in 681 s, too long for ``make formal``, and no target repeats
-it. The proof writes no trace (``aigsmt none``), because sby stops with an
-error while it converts a ``bmc3`` trace of this harness. To see a
-counterexample, run the harness with the engine ``smtbmc yices``.
+The proof is bounded at depth 11, chosen to keep ``make formal`` short. Fault
+f04 below shows that it reaches the forward of a slot written in the cycle it
+is read. Only the compared data bits are driven. A PDR run of the same harness
+at ``Depth`` 2 and ``DataDepth`` 1 proved the properties without a bound in
+681 s, too long for ``make formal``, and no target repeats it. The proof
+writes no trace (``aigsmt none``), because sby stops with an error while it
+converts a ``bmc3`` trace of this harness. To see a counterexample, run the
+harness with the engine ``smtbmc yices``.
 
 Reorder buffer
 --------------
 
 The buffer takes a parameter ``Entries`` (default ``RobEntries``, 64) for this
-proof, which runs it with 8 entries in four pick groups of two. The harness allocates lines of IDs 0 and 1 with
-32-byte beats, one half or both halves from the lower one, and answers every
-half a line needs exactly once, in any order and at any time later, with the
-line's number and the half in the low data bits and a free error flag.
-``RREADY`` is free. A followed line (any line number) is checked as it
-leaves on R:
+proof, which runs it with 8 entries in four pick groups of two. The harness
+allocates lines of IDs 0 and 1 with 32-byte beats, one half or both halves
+from the lower one, and answers every half a line needs exactly once, in any
+order and at any time later, with the line's number and the half in the low
+data bits and a free error flag. ``RREADY`` is free. A followed line (any line
+number) is checked as it leaves on R:
 
 - its beats leave with its own ID, only after every beat of every older
   line of that ID,
@@ -154,13 +155,12 @@ leaves on R:
 - ``RLAST`` is set on its last beat exactly when it ends its burst,
 - no younger line of its ID leaves before it has left whole.
 
-The proof is bounded at depth 9, the deepest that fits the time of ``make
-formal``. Fault f04 shows that it reaches two lines of one ID, and a cover
-run of the harness, which is not part of ``make formal``, reached a line
-started from the response link in step 3 and one started from the RAM in step
-6. It leaves
-out narrow and wrapping beats, more than two IDs, and the claim that a line
-leaves at all. The simulation SVA covers every size and ID.
+The proof is bounded at depth 9, chosen to keep ``make formal`` short. Fault
+f05 shows that it reaches two lines of one ID, and a cover run of the harness,
+which is not part of ``make formal``, reached a line started from the response
+link in step 3 and one started from the RAM in step 6. It leaves out narrow
+and wrapping beats, more than two IDs, and the claim that a line leaves at
+all. The simulation SVA covers every size and ID.
 
 Walk slot
 ---------
@@ -253,23 +253,28 @@ Planted faults
      - FAIL, caught
    * - f02
      - Epoch commit
-     - ``lnd_port_rsplit``: a segment takes the live mask instead of the
+     - ``lnd_port_rsplit``: a read segment takes the live mask instead of the
        snapshot
      - FAIL, caught
    * - f03
+     - Epoch commit
+     - ``lnd_port_wsplit``: a write line takes the live mask instead of the
+       snapshot
+     - FAIL, caught
+   * - f04
      - Input queue
      - ``lnd_xbar_in_queue``: a slot written in its read cycle is read from the
        store instead of the link's copy
      - FAIL, caught
-   * - f04
+   * - f05
      - Reorder buffer
      - ``lnd_port_order``: every new line is made the head of its ID
      - FAIL, caught
-   * - f05
+   * - f06
      - Walk slot
      - ``lnd_tag_pipe_arb``: an urgent walker yields to eligible ports
      - FAIL, caught
-   * - f06
+   * - f07
      - Port slot
      - ``lnd_tag_pipe_arb``: the port round-robin pointer never moves
      - FAIL, caught
