@@ -57,7 +57,7 @@ module lnd_formal_slot
   always_ff @(posedge clk) started_q <= 1'b1;
   always_comb assume (rst_n == started_q);
 
-  // Candidates use a few sets of all four banks; only the ports answer on R
+  // Candidates use eight sets of all four banks; installs, walks and prefill answer nothing
   always_comb begin
     for (int src = 0; src < NumSources; src++) begin
       src_set[src]  = set_idx_t'(src_set_low[src]);
