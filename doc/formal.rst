@@ -40,40 +40,42 @@ on the copy and passes only if that proof reports FAIL. It is not part of CI.
      - Full size
      - Unbounded (PDR)
      - ``abc pdr``
-     - 36 s
+     - 58 s
    * - ``in_queue/in_queue.sby``
      - ``lnd_xbar_in_queue``
      - ``Depth`` 3, ``DataDepth`` 2
      - Bounded, depth 11
      - ``abc bmc3``
-     - 21 s
+     - 24 s
    * - ``rob/rob.sby``
      - ``lnd_port_rob``
      - ``Entries`` 8, IDs 0 and 1
      - Bounded, depth 9
      - ``abc bmc3``
-     - 53 s
+     - 55 s
    * - ``slot/walk.sby``
      - ``lnd_tag_pipe_arb``
      - Full size, 8 sets
      - k-induction, depth 16
      - ``smtbmc yices``
-     - 8 s
+     - 10 s
    * - ``slot/port.sby``
      - ``lnd_tag_pipe_arb``
      - Full size, 8 sets
      - k-induction, depth 16
      - ``smtbmc yices``
-     - 26 s
+     - 29 s
    * - ``slot/contended.sby``
      - ``lnd_tag_pipe_arb``
      - Full size, 8 sets
      - Known counterexample
      - ``smtbmc yices``
-     - 7 s
+     - 6 s
 
-The times are those of one ``make formal FORMAL_JOBS=2`` run, which took
-93 s in all on a machine shared with other work.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=4``, which
+took 64 s in all on a machine heavily loaded by other work. An earlier run
+with ``FORMAL_JOBS=2`` took 93 s. ``make formal-faults`` with one job took
+86 s.
 
 Epoch commit
 ------------
