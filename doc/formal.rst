@@ -186,16 +186,17 @@ bound of 8 fails with a counterexample, so 9 is exact.
 Port slot
 ---------
 
-The same harness follows the request of one port, which the input queue holds
-unchanged until it issues. The downstream answers in
-time: the port's response credit never falls while its request waits (only
-its own slots take that credit) and is short for at most 4 cycles in a row.
-Installs, replays and prefill are not offered, because they go ahead of every
-port by design and their number is bounded by the MSHRs and the prefill queue,
-not by the arbiter. No other source offers a slot in the followed request's
-bank while it waits. Under these conditions the request issues within 11
-cycles of its offer (it waits at most 10). A bound of 9 fails with a
-counterexample, and 10 is left undecided by the induction.
+The same harness follows the request of one port, which stays offered
+unchanged until it issues, as the input queue presents it. A rewind that
+replaces it starts a new wait. The downstream answers in time: the port's
+response credit never falls while its request waits (only its own slots take
+that credit) and is short for at most 4 cycles in a row. Installs, replays and
+prefill are not offered, because they go ahead of every port by design and
+their number is bounded by the MSHRs and the prefill queue, not by the
+arbiter. No other source offers a slot in the followed request's bank while it
+waits. Under these conditions the request issues within 11 cycles of its offer
+(it waits at most 10). A bound of 9 fails with a counterexample, and 10 is
+left undecided by the induction.
 
 Without the bank condition the bound does not hold, and
 ``slot/contended.sby`` keeps a counterexample in which the followed request
