@@ -282,4 +282,10 @@ Planted faults
      - ``lnd_tag_pipe_arb``: the port round-robin pointer never moves
      - FAIL, caught
 
+The checker assertions were run once against three of the faults, each on a
+copy, in the simulator. Fault f04 fails crossbar test ``xbar_small`` through
+the input queue's reference queue (and its older slot checks), f05 fails port
+test ``port_1`` through the reorder buffer reference (and the RLAST check),
+and f06 fails slice test ``slice_1`` through the walk slot bound alone.
+
 .. include:: formal_hazards.rst
