@@ -35,6 +35,8 @@ localparam int MaintGone = 1;
 localparam int MaintCleaned = 2;
 localparam int MaintNotDirty = 3;
 localparam int MaintAny = 4;
+localparam int MaintStays = 5;
+localparam int MaintGoneOnly = 6;
 
 function automatic part_masks_t maint_masks();
   /* verilator no_inline_task */
@@ -195,6 +197,7 @@ function automatic int maint_compare_now(maint_snap_t prior[$], int expect_state
   foreach (prior[index]) begin
     maint_snap_t now;
     string fault;
+    bit written_back;
     if (!prior[index].cached || expect_state[index] == MaintAny) continue;
     now   = maint_snap(prior[index].line);
     fault = "";
@@ -215,9 +218,18 @@ function automatic int maint_compare_now(maint_snap_t prior[$], int expect_state
         else if (now.way != prior[index].way) fault = $sformatf("moved to way %0d", now.way);
         else if (now.dirty) fault = "still dirty";
       end
+      MaintStays: begin
+        if (!now.cached) fault = "left the cache";
+        else if (now.way != prior[index].way) fault = $sformatf("moved to way %0d", now.way);
+      end
+      MaintGoneOnly: begin
+        if (now.cached && now.part == prior[index].part)
+          fault = $sformatf("still cached in way %0d", now.way);
+      end
       default: if (now.dirty) fault = "still dirty";
     endcase
-    if (fault == "" && prior[index].dirty && expect_state[index] != MaintKeep) begin
+    written_back = expect_state[index] inside {MaintGone, MaintCleaned, MaintNotDirty};
+    if (fault == "" && prior[index].dirty && written_back) begin
       if (now.writes == prior[index].writes) fault = "was dirty and never written to DRAM";
       else if (maint_dram_mismatch(prior[index].line) != 0)
         fault = $sformatf(
@@ -596,7 +608,8 @@ endtask
 // Commands under random traffic
 
 // Each command runs while the bystander partitions write elsewhere and read around the scope, so
-// that every line of the scope that was dirty before the command must be clean or gone at done
+// that every line of the scope that was dirty before the command must be clean or gone at done.
+// Some lines of the scope are written meanwhile by a partition that never allocates.
 task automatic test_maint_traffic();
   int count;
   if (!$value$plusargs("txns=%d", count)) count = 120;
@@ -623,6 +636,7 @@ task automatic maint_traffic_round(logic [1:0] op, bit by_range, int count);
   line_addr_t low;
   line_addr_t high;
   line_addr_t candidates[$];
+  line_addr_t rewrites[$];
   maint_snap_t prior[$];
   int expect_state[$];
   longint accept;
@@ -630,6 +644,8 @@ task automatic maint_traffic_round(logic [1:0] op, bit by_range, int count);
   int dirty;
   int wrong;
   int left;
+  int posted;
+  bit accepted;
   string name;
   name   = maint_name(op, by_range);
   region = AddrWidth'(LinesPerCache) * LineBytes;
@@ -672,12 +688,18 @@ task automatic maint_traffic_round(logic [1:0] op, bit by_range, int count);
     read_base[1] = a_base;
     read_span[1] = a_span;
   end
+  // A quarter of the scope is written during the command by a partition that never allocates,
+  // so those lines may be dirty again at done but are never brought back
   dirty = 0;
   foreach (prior[index]) begin
+    bit rewritten;
+    rewritten = $urandom_range(3) == 0;
     dirty += prior[index].dirty;
-    if (op != MaintClean) expect_state.push_back(MaintGone);
-    else if (MaintKeptWays[prior[index].way]) expect_state.push_back(MaintCleaned);
-    else expect_state.push_back(MaintNotDirty);
+    if (rewritten) rewrites.push_back(prior[index].line);
+    if (op != MaintClean) expect_state.push_back(rewritten ? MaintGoneOnly : MaintGone);
+    else if (MaintKeptWays[prior[index].way])
+      expect_state.push_back(rewritten ? MaintStays : MaintCleaned);
+    else expect_state.push_back(rewritten ? MaintAny : MaintNotDirty);
   end
 
   // Command under traffic that writes window B and reads window A outside the scope
@@ -686,15 +708,45 @@ task automatic maint_traffic_round(logic [1:0] op, bit by_range, int count);
   maint_port_config(2, MaintBystanderParts, 0);
   maint_port_config(3, MaintBystanderParts, 0);
   maint_running = 1'b1;
+  accepted = 1'b0;
+  posted = 0;
   fork
     maint_traffic(0, b_base, b_span);
     maint_traffic(1, b_base, b_span);
     maint_traffic(2, read_base[0], read_span[0]);
     maint_traffic(3, read_base[1], read_span[1]);
     begin
+      wait (accepted);
+      rewrites.shuffle();
+      foreach (rewrites[index]) begin
+        if (!maint_running) break;
+        void'(port_request(
+            index % NumPorts,
+            1'b1,
+            200 + index % 16,
+            maint_addr(
+                rewrites[index]
+            ),
+            1,
+            5,
+            BurstIncr,
+            MaintEmpty,
+            1'b1,
+            random_line(),
+            $urandom_range(
+                1
+            ) ? '1 : {$urandom(), $urandom()},
+            1'b0
+        ));
+        posted++;
+        repeat ($urandom_range(12, 1)) @(posedge clk);
+      end
+    end
+    begin
       repeat (150) @(posedge clk);
       if (by_range) maint_set_range(low, high);
       maint_start(maint_word(op, by_range, MaintPart), accept);
+      accepted = 1'b1;
       maint_wait_irq(100000 + 8 * SetsPerSlice, done);
 
       // At done
@@ -715,8 +767,8 @@ task automatic maint_traffic_round(logic [1:0] op, bit by_range, int count);
     end
   join
   $display(
-      "%s under traffic: %0d lines in the scope, %0d dirty, done %0d cycles after the command",
-      name, prior.size(), dirty, done - accept);
+      "%s under traffic: %0d lines in the scope, %0d dirty, %0d written during the command, done %0d cycles after it",
+      name, prior.size(), dirty, posted, done - accept);
   check(dirty > 0, $sformatf("%s under traffic: the scope holds dirty lines", name));
   check(wrong == 0, $sformatf(
         "%s under traffic: %0d lines not as the command leaves them", name, wrong));
@@ -834,6 +886,7 @@ task automatic maint_reclaim_quiet();
   longint done;
   int lost;
   int wrong;
+  bit lost_way;
   masks = '1;
   masks[MaintEmpty] = '0;
   maint_begin(masks);
@@ -845,8 +898,8 @@ task automatic maint_reclaim_quiet();
   lost = 0;
   foreach (lines[index]) begin
     prior.push_back(maint_snap(lines[index]));
-    if (prior[index].part == MaintPart && prior[index].cached &&
-!MaintKeptWays[prior[index].way]) begin
+    lost_way = prior[index].cached && !MaintKeptWays[prior[index].way];
+    if (prior[index].part == MaintPart && lost_way) begin
       expect_state.push_back(MaintGone);
       lost++;
     end else begin
@@ -1003,6 +1056,7 @@ task automatic maint_reclaim_queued();
   longint start;
   int wrong;
   int lost;
+  int way;
   masks = '1;
   masks[MaintEmpty] = '0;
   maint_begin(masks);
@@ -1047,14 +1101,13 @@ task automatic maint_reclaim_queued();
   lost = 0;
   foreach (lines[index]) begin
     prior.push_back(maint_snap(lines[index]));
+    way = prior[index].cached ? prior[index].way : -1;
     if (prior[index].part == MaintFourth) begin
       expect_state.push_back(MaintGone);
-    end else if (prior[index].cached && prior[index].part == MaintPart &&
- prior[index].way >= 8) begin
+    end else if (prior[index].part == MaintPart && way >= 8) begin
       expect_state.push_back(MaintGone);
       lost++;
-    end else if (prior[index].cached && prior[index].part == MaintThird &&
- prior[index].way >= 4 && prior[index].way < 6) begin
+    end else if (prior[index].part == MaintThird && way >= 4 && way < 6) begin
       expect_state.push_back(MaintGone);
       lost++;
     end else begin
@@ -1434,9 +1487,12 @@ task automatic test_maint_install_gap();
     end
     strict_count += strict;
   end
-  $display("install_gap: %0d of %0d commands accepted after the install", strict_count, trials);
-  check(strict_count >= trials / 2, $sformatf(
-        "at least half the commands land after the install, %0d of %0d", strict_count, trials));
+  $display("install_gap: %0d of %0d lines were in the scope when the walk reached them",
+           strict_count, trials);
+  check(
+      strict_count >= trials / 2, $sformatf(
+      "at least half the lines were in the scope of their walk, %0d of %0d", strict_count, trials
+      ));
   memory_latency(60, 200);
   progress("maint_install_gap: done");
 endtask
@@ -1452,6 +1508,7 @@ task automatic maint_gap_trial(int trial, logic [1:0] op, longint command_delay,
   longint done;
   longint install;
   longint removal;
+  longint touched;
   int way;
   string name;
   line =
@@ -1483,9 +1540,15 @@ task automatic maint_gap_trial(int trial, logic [1:0] op, longint command_delay,
       maint_start(maint_word(op, 1'b0, MaintPart), accept);
       maint_wait_irq(20000, done);
 
-      // At done, with the reads still held back
+      // At done, with the reads still held back. A line installed before the command, or one
+      // the walk took after its install, was in the scope when the walk reached its set.
       install = u_cache_probe.first_install(line, start);
-      strict  = install >= 0 && install < accept;
+      touched = -1;
+      if (install >= 0) begin
+        touched = op == MaintClean ? u_cache_probe.first_clean(line, install) :
+            u_cache_probe.first_removal(line, install);
+      end
+      strict = install >= 0 && (install < accept || touched >= 0);
       if (strict) begin
         way = u_cache_probe.line_way(line);
         check(!u_cache_probe.line_dirty(line), $sformatf("%s: line not dirty at done", name));
@@ -1501,8 +1564,10 @@ task automatic maint_gap_trial(int trial, logic [1:0] op, longint command_delay,
                 ));
         end
       end
-      $display("%s: install %0d cycles from the command, done at %0d, %s", name, install - accept,
-               done - accept, strict ? "checked" : "installed after the command, not checked");
+      $display(
+          "%s: install %0d cycles from the command, walk took the line %0d cycles after the install, done at %0d, %s",
+          name, install - accept, touched < 0 ? -1 : touched - install, done - accept,
+          strict ? "checked" : "not taken by the walk, not checked");
     end
   join
   install = u_cache_probe.first_install(line, start);

@@ -1251,9 +1251,9 @@ task automatic test_rready_hold();
     lines_before = lines_done() - g_port[0].u_master.lines_done;
     start = cycle;
     fork
-      port_traffic(1, 250, base + 40'h0010_0000, 40'h0004_0000);
-      port_traffic(2, 250, base + 40'h0020_0000, 40'h0004_0000);
-      port_traffic(3, 250, base + 40'h0030_0000, 40'h0004_0000);
+      port_traffic(1, 500, base + 40'h0010_0000, 40'h0004_0000);
+      port_traffic(2, 500, base + 40'h0020_0000, 40'h0004_0000);
+      port_traffic(3, 500, base + 40'h0030_0000, 40'h0004_0000);
     join
     rate[round] = real'(lines_done() - g_port[0].u_master.lines_done - lines_before) /
         real'(cycle - start);
