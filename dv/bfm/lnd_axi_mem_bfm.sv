@@ -95,6 +95,10 @@ module lnd_axi_mem_bfm
   int read_current;
   int write_current;
 
+  // Response of an injected error, changed by tests between phases
+  logic [1:0] cfg_read_error_resp = RespSlvErr;
+  logic [1:0] cfg_write_error_resp = RespSlvErr;
+
   // Counts for reports
   longint unsigned ar_count;
   longint unsigned aw_count;
@@ -398,7 +402,7 @@ module lnd_axi_mem_bfm
           m_axi_rvalid <= 1'b1;
           m_axi_rid    <= reads[read_current].id;
           m_axi_rdata  <= read_data[reads[read_current].order][reads[read_current].sent];
-          m_axi_rresp  <= reads[read_current].error ? RespSlvErr : RespOkay;
+          m_axi_rresp  <= reads[read_current].error ? cfg_read_error_resp : RespOkay;
           m_axi_rlast  <= reads[read_current].sent == reads[read_current].beats - 1;
           if (reads[read_current].error && reads[read_current].sent == 0) r_error_count++;
         end else begin
@@ -424,7 +428,7 @@ module lnd_axi_mem_bfm
           if (failed) b_error_count++;
           m_axi_bvalid <= 1'b1;
           m_axi_bid    <= writes[write_current].id;
-          m_axi_bresp  <= failed ? RespSlvErr : RespOkay;
+          m_axi_bresp  <= failed ? cfg_write_error_resp : RespOkay;
         end else begin
           m_axi_bvalid <= 1'b0;
         end
