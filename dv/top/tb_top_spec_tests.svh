@@ -699,12 +699,14 @@ endtask
 task automatic test_spec_consume();
   require_probes();
   check(u_cache_probe.connected, "cache state probe connected to the design");
+  commit_masks(spec_masks(), 1'b0);
   spec_consume_case(0, "clean line");
   spec_consume_case(1, "dirty line");
   spec_consume_case(2, "clean line with another port's partial write");
   spec_consume_case(3, "miss with another port's partial write");
   spec_consume_case(4, "miss");
   spec_consume_burst();
+  spec_consume_evicted();
   progress("spec_consume: done");
 endtask
 
@@ -819,6 +821,55 @@ task automatic spec_consume_burst();
   progress("spec_consume: burst over two lines");
 endtask
 
+// Wait until a line has left the cache; returns whether it did within the limit
+task automatic spec_wait_gone(logic [AddrWidth-1:0] address, int limit, output bit gone);
+  longint start;
+  start = cycle;
+  while (u_cache_probe.line_cached(line_of(address)) && cycle - start < limit) @(posedge clk);
+  gone = !u_cache_probe.line_cached(line_of(address));
+endtask
+
+// A consume-once read that misses on a dirty line whose write-back is still in flight returns
+// the dirty data, and the address keeps it, because DRAM holds every write-back started before
+task automatic spec_consume_evicted();
+  logic [AddrWidth-1:0] address;
+  logic [2*DataWidth-1:0] data;
+  port_result_t result;
+  logic [1:0] resp;
+  int unsigned writes_before;
+  int handles[2];
+  bit gone;
+  address = line_address(2, 11, 41200);
+  data = random_line();
+  spec_write(0, address, PartOne, data, '1, resp);
+  wait_quiet();
+  memory_latency(400, 400);
+  writes_before = dram.writes_of(line_of(address));
+
+  // Evict it by a miss of the one-way partition in its set
+  handles[0] = port_request(1, 1'b0, 14, address + 40'h0100_0000, 1, 5, BurstIncr, PartOne);
+  spec_wait_gone(address, 3000, gone);
+  check(gone, "the dirty line of the one-way partition was evicted");
+  check(dram.writes_of(line_of(address)) == writes_before,
+        "the consume-once read starts before the write-back of the victim has landed");
+  handles[1] = port_request(2, 1'b0, 15, address, 1, 5, BurstIncr, PartAll | UserConsume);
+  port_wait(2, handles[1]);
+  check(port_results[2][handles[1]].resp == RespOkay && port_results[2][handles[1]].data == data,
+        "consume-once read of a line being written back returns its dirty data");
+  port_wait(1, handles[0]);
+  port_release(1, handles[0]);
+  port_release(2, handles[1]);
+  memory_latency(60, 200);
+  wait_quiet();
+  check(!u_cache_probe.line_cached(line_of(address)), "the consume-once miss allocated nothing");
+  check(dram.writes_of(line_of(address)) == writes_before + 1 && dram.read_line(line_of(address)
+        ) == data, "the write-back started before the consume-once read reached DRAM");
+  spec_read(3, address, PartAll, result);
+  check(result.resp == RespOkay && result.data == data,
+        "the address then reads DRAM, which holds the written-back data");
+  progress("spec_consume: line in the eviction buffer");
+endtask
+
 // Stash writes
 
 // A write with the stash bit that covers a whole line allocates it without a DRAM read, on a
@@ -837,6 +888,8 @@ task automatic test_spec_stash();
   spec_stash_partial();
   spec_stash_no_alloc();
   spec_stash_one_way();
+  spec_stash_during_fill();
+  spec_stash_during_writeback();
   progress("spec_stash: done");
 endtask
 
@@ -983,6 +1036,93 @@ task automatic spec_stash_one_way();
   spec_read(3, first, PartAll, result);
   check(result.resp == RespOkay && result.data == data[0], "the evicted stash line reads back");
   progress("spec_stash: one-way partition");
+endtask
+
+// A whole-line stash write that meets a fill of its line started by another port's read: a read
+// after its B returns the stash data, never the fill's
+task automatic spec_stash_during_fill();
+  logic [AddrWidth-1:0] address;
+  logic [2*DataWidth-1:0] data;
+  line_data_t dram_before;
+  port_result_t result;
+  logic [1:0] resp;
+  int unsigned reads_before;
+  int handle;
+  longint start;
+  address = line_address(3, 10, 42600);
+  dram_before = dram.read_line(line_of(address));
+  memory_latency(300, 300);
+  reads_before = dram.reads_of(line_of(address));
+  handle = port_request(0, 1'b0, 15, address, 1, 5, BurstIncr, PartAll);
+  start = cycle;
+  while (dram.reads_of(line_of(address)) == reads_before && cycle - start < 1000) @(posedge clk);
+  repeat (30) @(posedge clk);
+  data = random_line();
+  spec_write(1, address, PartAll | UserStash, data, '1, resp);
+  check(resp == RespOkay, "stash write during the fill of its line answers OKAY");
+  spec_read(2, address, PartAll, result);
+  check(result.resp == RespOkay && result.data == data,
+        "a read after the stash write's B returns the stash data, not the fill's");
+  port_wait(0, handle);
+  check(
+      port_results[0][handle].resp == RespOkay && (port_results[0][handle].data == dram_before ||
+        port_results[0][handle].data == data),
+      "the read that started the fill returns DRAM or the whole stash line");
+  port_release(0, handle);
+  memory_latency(60, 200);
+  wait_quiet();
+  check(u_cache_probe.line_dirty(line_of(address)), "the line is dirty after the stash write");
+  spec_read(3, address, PartAll, result);
+  check(result.resp == RespOkay && result.data == data, "the stash data stays in the line");
+  progress("spec_stash: during a fill of the line");
+endtask
+
+// A whole-line stash write to a line whose dirty data is still being written back: the line
+// reads the stash data, and DRAM ends with it after a clean, so the write-backs land in order
+task automatic spec_stash_during_writeback();
+  logic [AddrWidth-1:0] address;
+  logic [2*DataWidth-1:0] old_data;
+  logic [2*DataWidth-1:0] data;
+  port_result_t result;
+  logic [1:0] resp;
+  int handle;
+  longint accept;
+  bit gone;
+  bit seen;
+  address  = line_address(0, 11, 42700);
+  old_data = random_line();
+  spec_write(0, address, PartOne, old_data, '1, resp);
+  wait_quiet();
+  memory_latency(400, 400);
+  handle = port_request(1, 1'b0, 16, address + 40'h0100_0000, 1, 5, BurstIncr, PartOne);
+  spec_wait_gone(address, 3000, gone);
+  check(gone, "the dirty line of the one-way partition was evicted");
+  data = random_line();
+  spec_write(2, address, PartAll | UserStash, data, '1, resp);
+  check(resp == RespOkay, "stash write to a line being written back answers OKAY");
+  spec_read(3, address, PartAll, result);
+  check(result.resp == RespOkay && result.data == data,
+        "the line reads the stash data while its old data is written back");
+  port_wait(1, handle);
+  port_release(1, handle);
+  memory_latency(60, 200);
+  wait_quiet();
+  check(dram.read_line(line_of(address)) == old_data,
+        "the old dirty data reached DRAM by its write-back");
+
+  // Clean the one line by range and expect the stash data in DRAM
+  apb_put(RegIrqStatus, '1);
+  apb_put(RegIrqEnable, 32'(1) << IrqMaintDoneBit);
+  maint_set_range(line_of(address), line_of(address));
+  maint_start(32'h0000_0005, accept);
+  spec_wait_irq(20000, seen);
+  check(seen, "the clean by range of the stash line is done");
+  wait_quiet();
+  check(dram.read_line(line_of(address)) == data,
+        "after the clean DRAM holds the stash data, written back after the old data");
+  apb_put(RegIrqStatus, '1);
+  apb_put(RegIrqEnable, 0);
+  progress("spec_stash: during a write-back of the line");
 endtask
 
 // Reset alone
