@@ -1,0 +1,554 @@
+// MSHR hazard proof harness
+
+module lnd_mshr_formal
+  import lnd_pkg::*;
+  import lnd_slice_pkg::*;
+(
+    input logic                      clk,
+    // slot sources at S0
+    input logic                      take_install,
+    input logic                      take_replay,
+    input logic                      take_other,
+    input logic                      other_prefill,
+    input port_idx_t                 other_port,
+    input req_hdr_t                  other_hdr,
+    input logic                      squash_s1_free,
+    // tag and eviction lookups at S1
+    input logic                      hit_s1,
+    input way_idx_t                  hit_way_s1,
+    input logic                      evict_full_s1,
+    input logic                      evict_partial_s1,
+    input logic                      full_line_s1,
+    input evict_idx_t                evict_idx_s1,
+    input line_strb_t                strb_s1,
+    // resources and the rest of the slice
+    input logic                      holder_valid,
+    input port_idx_t                 holder_port,
+    input logic                      walk_claim,
+    input logic [EvictCountWidth-1:0] evict_free_count,
+    input evict_idx_t                evict_alloc_idx,
+    input line_addr_t                evict_line_s2,
+    input line_data_t                wdata_s2,
+    input line_strb_t                wstrb_s2,
+    input logic                      wake,
+    input logic [NumPorts-1:0]       credit_ok,
+    input logic                      copy_valid,
+    input mshr_idx_t                 copy_mshr,
+    input line_data_t                copy_data,
+    input logic                      ar_ready,
+    input logic                      r_valid,
+    input mshr_idx_t                 r_id,
+    input logic                      r_beat,
+    input logic [DataWidth-1:0]      r_data,
+    input logic                      r_err
+);
+
+  localparam int SetBits = SetIdxWidth;
+  localparam int NumSets = 1 << SetBits;
+
+  logic                               rst_n;
+  logic                               reset_done_q = 1'b0;
+
+  // MSHR ports
+  mshr_match_t                        match_s1;
+  logic             [     NumMshrs-1:0] mshr_open;
+  logic             [MshrCountWidth-1:0] free_count;
+  mshr_idx_t                          free_idx;
+  logic                               op_valid_s2;
+  mshr_op_t                           op_s2;
+  mshr_idx_t                          read_idx;
+  line_data_t                         read_data;
+  logic                               read_dirty;
+  mshr_target_t                       read_head;
+  logic                               read_last;
+  logic                               install_valid;
+  mshr_install_t                      install;
+  logic                               replay_valid;
+  mshr_replay_t                       replay;
+  logic                               install_take;
+  logic                               replay_take;
+
+  // Pipeline registers
+  logic                               issue_s0;
+  slot_t                              slot_s0;
+  logic                               valid_s1_q;
+  slot_t                              slot_s1_q;
+  line_strb_t                         strb_s1_q;
+  logic                               squash_s1;
+  mshr_match_t                        mshr_match_s1;
+  logic                               rsp_s1;
+  logic                               allocating_s1;
+  set_idx_t                           set_s1;
+  set_state_t                         state_s1;
+  logic                               victim_found_s1;
+  way_mask_t                          victim_pick_s1;
+  way_idx_t                           victim_way_s1;
+  logic                               victim_dirty_s1;
+  rrpv_vec_t                          victim_rrpv_s1;
+
+  logic                               valid_s2_q;
+  logic                               is_port_s2_q;
+  logic                               is_replay_s2_q;
+  logic                               is_install_s2_q;
+  slot_t                              slot_s2_q;
+  line_strb_t                         strb_s2_q;
+  set_state_t                         state_s2_q;
+  way_idx_t                           hit_way_s2_q;
+  mshr_match_t                        mshr_match_s2_q;
+  mshr_match_t                        mshr_match_s2;
+  evict_match_t                       evict_match_s2_q;
+  way_idx_t                           victim_way_s2_q;
+  rrpv_vec_t                          victim_rrpv_s2_q;
+  logic                               allocating_s2_q;
+  logic                               mshr_dirty_s2_q;
+  mshr_target_t                       mshr_head_s2_q;
+  logic                               mshr_last_s2_q;
+  set_idx_t                           set_s2;
+  logic                               write_s2;
+
+  // Decision outputs
+  logic                               state_we_s2;
+  set_state_t                         state_new_s2;
+  logic                               accept_s2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                               pool_reject_s2;
+  logic                               mshr_short_s2;
+  logic                               evict_short_s2;
+  logic                               responds_s2;
+  logic                               pop_s2;
+  logic                               installed_s2;
+  data_op_t                           data_op_s2;
+  logic                               evict_alloc_valid_s2;
+  way_mask_t                          walk_left_s2;
+  logic                               pf_done_s2;
+  logic                               pf_err_s2;
+  logic                               hit_served_s2;
+  logic                               count_inc_s2;
+  way_mask_t                          count_dec_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Set state of the reduced slice, read at S1 and written at S2
+  set_state_t       [      NumSets-1:0] state_q;
+
+  // Install history of each MSHR since its allocation or re-arm
+  logic             [     NumMshrs-1:0] install_taken_q;
+
+  // Release reset after the first cycle
+  always_ff @(posedge clk) begin
+    reset_done_q <= 1'b1;
+  end
+
+  assign rst_n = reset_done_q;
+
+  // MSHRs under proof
+  lnd_mshr u_mshr (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .tag_mshr_lookup_addr_s1 (slot_s1_q.hdr.line_addr),
+      .mshr_tag_match_s1       (match_s1),
+      .mshr_tag_open           (mshr_open),
+      .mshr_tag_free_count     (free_count),
+      .mshr_tag_free_idx       (free_idx),
+      .tag_mshr_op_valid_s2    (op_valid_s2),
+      .tag_mshr_op_s2          (op_s2),
+      .tag_mshr_wdata_s2       (wdata_s2),
+      .tag_mshr_wstrb_s2       (wstrb_s2),
+      .tag_mshr_read_idx_s2    (read_idx),
+      .mshr_tag_read_data_s2   (read_data),
+      .mshr_tag_read_dirty_s2  (read_dirty),
+      .mshr_tag_read_head_s2   (read_head),
+      .mshr_tag_read_last_s2   (read_last),
+      .mshr_tag_install_valid  (install_valid),
+      .mshr_tag_install        (install),
+      .tag_mshr_install_take_s0(install_take),
+      .mshr_tag_replay_valid   (replay_valid),
+      .mshr_tag_replay         (replay),
+      .tag_mshr_replay_take_s0 (replay_take),
+      .tag_mshr_wake           (wake),
+      .tag_mshr_credit_ok      (credit_ok),
+      .mshr_tag_credit_wait    (),
+      .mshr_evict_pin_valid    (),
+      .mshr_evict_pin_idx      (),
+      .mshr_evict_copy_valid   (),
+      .mshr_evict_copy_idx     (),
+      .mshr_evict_copy_mshr    (),
+      .evict_mshr_copy_valid   (copy_valid),
+      .evict_mshr_copy_mshr    (copy_mshr),
+      .evict_mshr_copy_data    (copy_data),
+      .mshr_evict_ar_valid     (),
+      .evict_mshr_ar_ready     (ar_ready),
+      .mshr_evict_ar_addr      (),
+      .mshr_evict_ar_id        (),
+      .evict_mshr_r_valid      (r_valid),
+      .evict_mshr_r_id         (r_id),
+      .evict_mshr_r_beat       (r_beat),
+      .evict_mshr_r_data       (r_data),
+      .evict_mshr_r_err        (r_err)
+  );
+
+  // Build the S0 slot as the issue stage does: install, replay, then a port or prefill slot
+  always_comb begin
+    install_take = take_install && install_valid;
+    replay_take = take_replay && replay_valid && !install_take;
+    issue_s0 = install_take || replay_take || take_other;
+    slot_s0 = '0;
+    if (install_take) begin
+      slot_s0.kind = SlotInstall;
+      slot_s0.hdr.line_addr = install.line_addr;
+      slot_s0.hdr.part = install.part;
+      slot_s0.mshr = install.idx;
+      slot_s0.way = install.way;
+    end else if (replay_take) begin
+      slot_s0.kind = SlotReplay;
+      slot_s0.port = replay.target.port;
+      slot_s0.hdr.line_addr = replay.line_addr;
+      slot_s0.hdr.tag = replay.target.tag;
+      slot_s0.hdr.halves = replay.target.halves;
+      slot_s0.hdr.consume_once = replay.target.consume_once;
+      slot_s0.mshr = replay.idx;
+      slot_s0.way = replay.way;
+      slot_s0.ack = replay.target.write;
+      slot_s0.prefill = replay.target.prefill;
+      slot_s0.last = replay.last;
+      slot_s0.fill_err = replay.fill_err;
+      slot_s0.buffered = !replay.allocating;
+    end else if (other_prefill) begin
+      slot_s0.kind = SlotPrefill;
+      slot_s0.hdr.line_addr = other_hdr.line_addr;
+      slot_s0.hdr.part = other_hdr.part;
+      slot_s0.hdr.mask = other_hdr.mask;
+    end else begin
+      slot_s0.kind = SlotPort;
+      slot_s0.port = other_port;
+      slot_s0.hdr = other_hdr;
+    end
+  end
+
+  // Keep same-set slots two cycles apart, as the S0 arbiter does
+  always_comb begin
+    if (rst_n && issue_s0 && valid_s1_q) begin
+      assume (set_of(slot_s0.hdr.line_addr, SetBits) != set_s1);
+    end
+  end
+
+  // Register the slot into S1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1_q <= 1'b0;
+    end else begin
+      valid_s1_q <= issue_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_s0) begin
+      slot_s1_q <= slot_s0;
+      strb_s1_q <= strb_s1;
+    end
+  end
+
+  // Look up at S1, closing an MSHR whose install is offered
+  assign squash_s1 = squash_s1_free && (slot_s1_q.kind == SlotPort);
+  assign set_s1 = set_of(slot_s1_q.hdr.line_addr, SetBits);
+  assign state_s1 = state_q[set_s1];
+  assign rsp_s1 = valid_s1_q && ((slot_s1_q.kind == SlotPort) ? !slot_s1_q.hdr.write :
+      ((slot_s1_q.kind == SlotReplay) && !slot_s1_q.ack && !slot_s1_q.prefill));
+  assign allocating_s1 = (slot_s1_q.hdr.mask != '0) && !(rsp_s1 && slot_s1_q.hdr.consume_once);
+  assign read_idx = slot_s1_q.mshr;
+
+  always_comb begin
+    mshr_match_s1 = match_s1;
+    if (install_valid && (install.idx == match_s1.idx)) begin
+      mshr_match_s1.open = 1'b0;
+    end
+  end
+
+  lnd_tag_pipe_victim u_victim (
+      .state_victim_state_s1(state_s1),
+      .req_victim_mask_s1   (slot_s1_q.hdr.mask),
+      .victim_tag_found_s1  (victim_found_s1),
+      .victim_tag_pick_s1   (victim_pick_s1),
+      .victim_tag_way_s1    (victim_way_s1),
+      .victim_tag_dirty_s1  (victim_dirty_s1),
+      .victim_tag_rrpv_s1   (victim_rrpv_s1)
+  );
+
+  // Register the lookup into S2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2_q      <= 1'b0;
+      is_port_s2_q    <= 1'b0;
+      is_replay_s2_q  <= 1'b0;
+      is_install_s2_q <= 1'b0;
+    end else begin
+      valid_s2_q      <= valid_s1_q && !squash_s1;
+      is_port_s2_q    <= valid_s1_q && !squash_s1 && (slot_s1_q.kind == SlotPort);
+      is_replay_s2_q  <= valid_s1_q && (slot_s1_q.kind == SlotReplay);
+      is_install_s2_q <= valid_s1_q && (slot_s1_q.kind == SlotInstall);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1_q) begin
+      slot_s2_q         <= slot_s1_q;
+      strb_s2_q         <= strb_s1_q;
+      state_s2_q        <= state_s1;
+      hit_way_s2_q      <= hit_way_s1;
+      mshr_match_s2_q   <= mshr_match_s1;
+      evict_match_s2_q  <= '{hit_full: evict_full_s1, hit_partial: evict_partial_s1,
+                             idx: evict_idx_s1};
+      victim_way_s2_q   <= victim_way_s1;
+      victim_rrpv_s2_q  <= victim_rrpv_s1;
+      allocating_s2_q   <= allocating_s1;
+      mshr_dirty_s2_q   <= read_dirty;
+      mshr_head_s2_q    <= read_head;
+      mshr_last_s2_q    <= read_last;
+    end
+  end
+
+  always_comb begin
+    mshr_match_s2 = mshr_match_s2_q;
+    mshr_match_s2.open = mshr_match_s2_q.open && mshr_open[mshr_match_s2_q.idx];
+  end
+
+  assign set_s2 = set_of(slot_s2_q.hdr.line_addr, SetBits);
+  assign write_s2 = is_port_s2_q && slot_s2_q.hdr.write;
+
+  // Decide at S2
+  lnd_tag_pipe_decide u_decide (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid_s1(valid_s1_q),
+      .squash_s1(squash_s1),
+      .slot_s1(slot_s1_q),
+      .hit_s1(hit_s1),
+      .mshr_hit_s1(mshr_match_s1.hit),
+      .mshr_idx_s1(mshr_match_s1.idx),
+      .evict_full_s1(evict_full_s1),
+      .evict_partial_s1(evict_partial_s1),
+      .victim_found_s1(victim_found_s1),
+      .victim_dirty_s1(victim_dirty_s1),
+      .allocating_s1(allocating_s1),
+      .full_line_s1(full_line_s1),
+      .mshr_head_ack_s1(read_head.write || read_head.prefill),
+      .is_port_s2(is_port_s2_q),
+      .is_replay_s2(is_replay_s2_q),
+      .is_install_s2(is_install_s2_q),
+      .is_walk_s2(1'b0),
+      .write_s2(write_s2),
+      .allocating_s2(allocating_s2_q),
+      .slot_s2(slot_s2_q),
+      .strb_s2(strb_s2_q),
+      .set_s2(set_s2),
+      .state_s2(state_s2_q),
+      .hit_way_s2(hit_way_s2_q),
+      .mshr_match_s2(mshr_match_s2),
+      .evict_match_s2(evict_match_s2_q),
+      .victim_way_s2(victim_way_s2_q),
+      .victim_rrpv_s2(victim_rrpv_s2_q),
+      .evict_line_s2(evict_line_s2),
+      .walk_clean(1'b0),
+      .walk_invalidate(1'b0),
+      .walk_match_s2('0),
+      .walk_dirty_s2('0),
+      .walk_pick_s2('0),
+      .walk_way_s2('0),
+      .holder_valid(holder_valid),
+      .holder_port(holder_port),
+      .walk_claim(walk_claim),
+      .mshr_tag_free_count(free_count),
+      .mshr_tag_free_idx(free_idx),
+      .mshr_dirty_s2(mshr_dirty_s2_q),
+      .mshr_head_s2(mshr_head_s2_q),
+      .mshr_last_s2(mshr_last_s2_q),
+      .mshr_tag_install_valid(install_valid),
+      .mshr_tag_install_idx(install.idx),
+      .evict_tag_free_count(evict_free_count),
+      .evict_tag_alloc_idx_s2(evict_alloc_idx),
+      .accept_s2(accept_s2),
+      .pool_reject_s2(pool_reject_s2),
+      .mshr_short_s2(mshr_short_s2),
+      .evict_short_s2(evict_short_s2),
+      .responds_s2(responds_s2),
+      .pop_s2(pop_s2),
+      .installed_s2(installed_s2),
+      .state_we_s2(state_we_s2),
+      .state_new_s2(state_new_s2),
+      .data_op_s2(data_op_s2),
+      .tag_mshr_op_valid_s2(op_valid_s2),
+      .tag_mshr_op_s2(op_s2),
+      .tag_evict_alloc_valid_s2(evict_alloc_valid_s2),
+      .walk_left_s2(walk_left_s2),
+      .pf_done_s2(pf_done_s2),
+      .pf_err_s2(pf_err_s2),
+      .hit_served_s2(hit_served_s2),
+      .count_inc_s2(count_inc_s2),
+      .count_dec_s2(count_dec_s2)
+  );
+
+  // Write the set state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= '0;
+    end else if (state_we_s2) begin
+      state_q[set_s2] <= state_new_s2;
+    end
+  end
+
+  // Note each install slot taken until the MSHR is allocated or re-armed again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      install_taken_q <= '0;
+    end else begin
+      for (int i = 0; i < NumMshrs; i++) begin
+        if (op_valid_s2 && (op_s2.idx == mshr_idx_t'(i)) &&
+            (op_s2.op inside {MshrOpAlloc, MshrOpRearm})) begin
+          install_taken_q[i] <= 1'b0;
+        end else if (install_take && (install.idx == mshr_idx_t'(i))) begin
+          install_taken_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Gather the entry phases
+  mshr_phase_e [NumMshrs-1:0] entry_phase;
+  logic        [NumMshrs-1:0] entry_busy;
+
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_phase
+    assign entry_phase[i] = u_mshr.g_entry[i].u_entry.phase_q;
+    assign entry_busy[i]  = u_mshr.g_entry[i].u_entry.busy_q;
+  end
+
+  // Install and replay slots in flight
+  logic install_s1;
+  logic replay_s1;
+  logic install_s2;
+  logic replay_s2;
+
+  assign install_s1 = valid_s1_q && (slot_s1_q.kind == SlotInstall);
+  assign replay_s1  = valid_s1_q && (slot_s1_q.kind == SlotReplay);
+  assign install_s2 = is_install_s2_q;
+  assign replay_s2  = is_replay_s2_q;
+
+  // Properties
+  logic duplicate_line;
+  logic duplicate_way;
+  logic alloc_op;
+  logic merge_op;
+  logic alloc_line_live;
+  logic victim_held;
+
+  always_comb begin
+    duplicate_line = 1'b0;
+    duplicate_way = 1'b0;
+    alloc_line_live = 1'b0;
+    victim_held = 1'b0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      for (int j = i + 1; j < NumMshrs; j++) begin
+        if (u_mshr.entry_valid[i] && u_mshr.entry_valid[j] &&
+            (u_mshr.entry_line_addr[i] == u_mshr.entry_line_addr[j])) begin
+          duplicate_line = 1'b1;
+        end
+        if (u_mshr.entry_valid[i] && u_mshr.entry_valid[j] && u_mshr.entry_allocating[i] &&
+            u_mshr.entry_allocating[j] && (u_mshr.entry_way[i] == u_mshr.entry_way[j]) &&
+            (set_of(u_mshr.entry_line_addr[i], SetBits) ==
+             set_of(u_mshr.entry_line_addr[j], SetBits))) begin
+          duplicate_way = 1'b1;
+        end
+      end
+      if (u_mshr.entry_valid[i] && (u_mshr.entry_line_addr[i] == op_s2.line_addr)) begin
+        alloc_line_live = 1'b1;
+      end
+      if (u_mshr.entry_valid[i] && u_mshr.entry_allocating[i] &&
+          (u_mshr.entry_way[i] == op_s2.way) &&
+          (set_of(u_mshr.entry_line_addr[i], SetBits) == set_s2)) begin
+        victim_held = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_op = op_valid_s2 && (op_s2.op == MshrOpAlloc);
+  assign merge_op = op_valid_s2 && (op_s2.op == MshrOpMerge);
+
+  always_comb begin
+    if (rst_n) begin
+      // At most one MSHR per line
+      mshr_one_per_line : assert (!duplicate_line);
+
+      // A lookup of a line with a live MSHR never allocates a second one
+      mshr_alloc_fresh : assert (!(alloc_op && (u_mshr.entry_valid[op_s2.idx] || alloc_line_live)));
+
+      // A merge goes to the open MSHR of its own line, before its install slot
+      mshr_merge_open : assert (!(merge_op && !(u_mshr.entry_open[op_s2.idx] &&
+          (u_mshr.entry_line_addr[op_s2.idx] == op_s2.line_addr) &&
+          !install_taken_q[op_s2.idx])));
+
+      // An MSHR offers and issues its install once per fill
+      mshr_install_once : assert (!(install_take && install_taken_q[install.idx]));
+
+      // A way whose MSHR still holds targets is never taken as a victim
+      mshr_victim_guard : assert (!(alloc_op && op_s2.allocating && victim_held));
+
+      // Check the invariants the induction needs
+      way_one_mshr : assert (!duplicate_way);
+      free_count_step : assert (u_mshr.free_count_q ==
+          MshrCountWidth'(NumMshrs - $countones(u_mshr.entry_valid)));
+      state_s2_current : assert (!(valid_s2_q && (state_s2_q != state_q[set_s2])));
+      install_offer_ready : assert (!(u_mshr.install_valid_q &&
+          !u_mshr.entry_install_req[u_mshr.install_q.idx]));
+      install_offer_one : assert (u_mshr.install_offer_q ==
+          (u_mshr.install_valid_q ? (NumMshrs'(1) << u_mshr.install_q.idx) : '0));
+      replay_offer_one : assert (u_mshr.replay_offer_q ==
+          (u_mshr.replay_valid_q ? (NumMshrs'(1) << u_mshr.replay_q.idx) : '0));
+      replay_offer_ready : assert (!(u_mshr.replay_valid_q &&
+          !u_mshr.entry_replay_req[u_mshr.replay_q.idx]));
+      install_offer_line : assert (!(u_mshr.install_valid_q && !(
+          (u_mshr.install_q.line_addr == u_mshr.entry_line_addr[u_mshr.install_q.idx]) &&
+          (u_mshr.install_q.way == u_mshr.entry_way[u_mshr.install_q.idx]) &&
+          (u_mshr.install_q.part == u_mshr.entry_part[u_mshr.install_q.idx]))));
+      replay_offer_line : assert (!(u_mshr.replay_valid_q && !(
+          (u_mshr.replay_q.line_addr == u_mshr.entry_line_addr[u_mshr.replay_q.idx]) &&
+          (u_mshr.replay_q.way == u_mshr.entry_way[u_mshr.replay_q.idx]) &&
+          (u_mshr.replay_q.allocating == u_mshr.entry_allocating[u_mshr.replay_q.idx]) &&
+          (u_mshr.replay_q.fill_err == u_mshr.entry_fill_err[u_mshr.replay_q.idx]) &&
+          (u_mshr.replay_q.last == u_mshr.entry_last[u_mshr.replay_q.idx]) &&
+          (u_mshr.replay_q.target == u_mshr.entry_head[u_mshr.replay_q.idx]))));
+      install_slot_s1 : assert (!(install_s1 && !((entry_phase[slot_s1_q.mshr] == MshrInstall) &&
+          (slot_s1_q.hdr.line_addr == u_mshr.entry_line_addr[slot_s1_q.mshr]) &&
+          (slot_s1_q.way == u_mshr.entry_way[slot_s1_q.mshr]))));
+      install_slot_s2 : assert (!(install_s2 && !((entry_phase[slot_s2_q.mshr] == MshrInstall) &&
+          (slot_s2_q.hdr.line_addr == u_mshr.entry_line_addr[slot_s2_q.mshr]) &&
+          (slot_s2_q.way == u_mshr.entry_way[slot_s2_q.mshr]))));
+      install_slot_one : assert (!(install_s1 && install_s2 && (slot_s1_q.mshr == slot_s2_q.mshr)));
+      replay_slot_s1 : assert (!(replay_s1 && !((entry_phase[slot_s1_q.mshr] == MshrReplay) &&
+          entry_busy[slot_s1_q.mshr] &&
+          (slot_s1_q.hdr.line_addr == u_mshr.entry_line_addr[slot_s1_q.mshr]) &&
+          (slot_s1_q.way == u_mshr.entry_way[slot_s1_q.mshr]) &&
+          (slot_s1_q.last == u_mshr.entry_last[slot_s1_q.mshr]) &&
+          (slot_s1_q.buffered == !u_mshr.entry_allocating[slot_s1_q.mshr]))));
+      replay_slot_s2 : assert (!(replay_s2 && !((entry_phase[slot_s2_q.mshr] == MshrReplay) &&
+          entry_busy[slot_s2_q.mshr] &&
+          (slot_s2_q.hdr.line_addr == u_mshr.entry_line_addr[slot_s2_q.mshr]) &&
+          (slot_s2_q.way == u_mshr.entry_way[slot_s2_q.mshr]) &&
+          (slot_s2_q.last == u_mshr.entry_last[slot_s2_q.mshr]) &&
+          (slot_s2_q.buffered == !u_mshr.entry_allocating[slot_s2_q.mshr]))));
+      replay_slot_one : assert (!(replay_s1 && replay_s2 && (slot_s1_q.mshr == slot_s2_q.mshr)));
+      replay_offer_idle : assert (!(u_mshr.replay_valid_q &&
+          ((replay_s1 && (slot_s1_q.mshr == u_mshr.replay_q.idx)) ||
+           (replay_s2 && (slot_s2_q.mshr == u_mshr.replay_q.idx)))));
+      ar_offer_one : assert (u_mshr.ar_offer_q ==
+          (u_mshr.ar_valid_q ? (NumMshrs'(1) << u_mshr.ar_idx_q) : '0));
+      for (int i = 0; i < NumMshrs; i++) begin
+        assert (!(u_mshr.ar_offer_q[i] && (entry_phase[i] != MshrFetchAr)));
+        assert (!(u_mshr.entry_valid[i] && u_mshr.entry_allocating[i] &&
+            !state_q[set_of(u_mshr.entry_line_addr[i], SetBits)].reserved[u_mshr.entry_way[i]]));
+        assert (!((entry_phase[i] == MshrInstall) && !install_taken_q[i]));
+        assert (!((entry_phase[i] inside {MshrReady, MshrInstall}) && !u_mshr.entry_allocating[i]));
+        assert (!(install_taken_q[i] &&
+            !(entry_phase[i] inside {MshrFree, MshrInstall, MshrReplay})));
+      end
+    end
+  end
+
+endmodule
