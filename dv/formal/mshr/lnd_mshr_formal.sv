@@ -4,43 +4,43 @@ module lnd_mshr_formal
   import lnd_pkg::*;
   import lnd_slice_pkg::*;
 (
-    input logic                      clk,
+    input logic                             clk,
     // slot sources at S0
-    input logic                      take_install,
-    input logic                      take_replay,
-    input logic                      take_other,
-    input logic                      other_prefill,
-    input port_idx_t                 other_port,
-    input req_hdr_t                  other_hdr,
-    input logic                      squash_s1_free,
+    input logic                             take_install,
+    input logic                             take_replay,
+    input logic                             take_other,
+    input logic                             other_prefill,
+    input port_idx_t                        other_port,
+    input req_hdr_t                         other_hdr,
+    input logic                             squash_s1_free,
     // tag and eviction lookups at S1
-    input logic                      hit_s1,
-    input way_idx_t                  hit_way_s1,
-    input logic                      evict_full_s1,
-    input logic                      evict_partial_s1,
-    input logic                      full_line_s1,
-    input evict_idx_t                evict_idx_s1,
-    input line_strb_t                strb_s1,
+    input logic                             hit_s1,
+    input way_idx_t                         hit_way_s1,
+    input logic                             evict_full_s1,
+    input logic                             evict_partial_s1,
+    input logic                             full_line_s1,
+    input evict_idx_t                       evict_idx_s1,
+    input line_strb_t                       strb_s1,
     // resources and the rest of the slice
-    input logic                      holder_valid,
-    input port_idx_t                 holder_port,
-    input logic                      walk_claim,
-    input logic [EvictCountWidth-1:0] evict_free_count,
-    input evict_idx_t                evict_alloc_idx,
-    input line_addr_t                evict_line_s2,
-    input line_data_t                wdata_s2,
-    input line_strb_t                wstrb_s2,
-    input logic                      wake,
-    input logic [NumPorts-1:0]       credit_ok,
-    input logic                      copy_valid,
-    input mshr_idx_t                 copy_mshr,
-    input line_data_t                copy_data,
-    input logic                      ar_ready,
-    input logic                      r_valid,
-    input mshr_idx_t                 r_id,
-    input logic                      r_beat,
-    input logic [DataWidth-1:0]      r_data,
-    input logic                      r_err
+    input logic                             holder_valid,
+    input port_idx_t                        holder_port,
+    input logic                             walk_claim,
+    input logic       [EvictCountWidth-1:0] evict_free_count,
+    input evict_idx_t                       evict_alloc_idx,
+    input line_addr_t                       evict_line_s2,
+    input line_data_t                       wdata_s2,
+    input line_strb_t                       wstrb_s2,
+    input logic                             wake,
+    input logic       [       NumPorts-1:0] credit_ok,
+    input logic                             copy_valid,
+    input mshr_idx_t                        copy_mshr,
+    input line_data_t                       copy_data,
+    input logic                             ar_ready,
+    input logic                             r_valid,
+    input mshr_idx_t                        r_id,
+    input logic                             r_beat,
+    input logic       [      DataWidth-1:0] r_data,
+    input logic                             r_err
 );
 
   localparam int SetBits = SetIdxWidth;
@@ -51,8 +51,8 @@ module lnd_mshr_formal
 
   // MSHR ports
   mshr_match_t                        match_s1;
-  logic             [     NumMshrs-1:0] mshr_open;
-  logic             [MshrCountWidth-1:0] free_count;
+  logic          [      NumMshrs-1:0] mshr_open;
+  logic          [MshrCountWidth-1:0] free_count;
   mshr_idx_t                          free_idx;
   logic                               op_valid_s2;
   mshr_op_t                           op_s2;
@@ -128,10 +128,10 @@ module lnd_mshr_formal
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Set state of the reduced slice, read at S1 and written at S2
-  set_state_t       [      NumSets-1:0] state_q;
+  set_state_t    [       NumSets-1:0] state_q;
 
   // Install history of each MSHR since its allocation or re-arm
-  logic             [     NumMshrs-1:0] install_taken_q;
+  logic          [      NumMshrs-1:0] install_taken_q;
 
   // Release reset after the first cycle
   always_ff @(posedge clk) begin
@@ -220,7 +220,7 @@ module lnd_mshr_formal
     end else begin
       slot_s0.kind = SlotPort;
       slot_s0.port = other_port;
-      slot_s0.hdr = other_hdr;
+      slot_s0.hdr  = other_hdr;
     end
   end
 
@@ -290,19 +290,22 @@ module lnd_mshr_formal
 
   always_ff @(posedge clk) begin
     if (valid_s1_q) begin
-      slot_s2_q         <= slot_s1_q;
-      strb_s2_q         <= strb_s1_q;
-      state_s2_q        <= state_s1;
-      hit_way_s2_q      <= hit_way_s1;
-      mshr_match_s2_q   <= mshr_match_s1;
-      evict_match_s2_q  <= '{hit_full: evict_full_s1, hit_partial: evict_partial_s1,
-                             idx: evict_idx_s1};
-      victim_way_s2_q   <= victim_way_s1;
-      victim_rrpv_s2_q  <= victim_rrpv_s1;
-      allocating_s2_q   <= allocating_s1;
-      mshr_dirty_s2_q   <= read_dirty;
-      mshr_head_s2_q    <= read_head;
-      mshr_last_s2_q    <= read_last;
+      slot_s2_q <= slot_s1_q;
+      strb_s2_q <= strb_s1_q;
+      state_s2_q <= state_s1;
+      hit_way_s2_q <= hit_way_s1;
+      mshr_match_s2_q <= mshr_match_s1;
+      evict_match_s2_q <= '{
+          hit_full: evict_full_s1,
+          hit_partial: evict_partial_s1,
+          idx: evict_idx_s1
+      };
+      victim_way_s2_q <= victim_way_s1;
+      victim_rrpv_s2_q <= victim_rrpv_s1;
+      allocating_s2_q <= allocating_s1;
+      mshr_dirty_s2_q <= read_dirty;
+      mshr_head_s2_q <= read_head;
+      mshr_last_s2_q <= read_last;
     end
   end
 
@@ -311,7 +314,7 @@ module lnd_mshr_formal
     mshr_match_s2.open = mshr_match_s2_q.open && mshr_open[mshr_match_s2_q.idx];
   end
 
-  assign set_s2 = set_of(slot_s2_q.hdr.line_addr, SetBits);
+  assign set_s2   = set_of(slot_s2_q.hdr.line_addr, SetBits);
   assign write_s2 = is_port_s2_q && slot_s2_q.hdr.write;
 
   // Decide at S2
@@ -452,8 +455,11 @@ module lnd_mshr_formal
         end
         if (u_mshr.entry_valid[i] && u_mshr.entry_valid[j] && u_mshr.entry_allocating[i] &&
             u_mshr.entry_allocating[j] && (u_mshr.entry_way[i] == u_mshr.entry_way[j]) &&
-            (set_of(u_mshr.entry_line_addr[i], SetBits) ==
-             set_of(u_mshr.entry_line_addr[j], SetBits))) begin
+            (set_of(
+                u_mshr.entry_line_addr[i], SetBits
+            ) == set_of(
+                u_mshr.entry_line_addr[j], SetBits
+            ))) begin
           duplicate_way = 1'b1;
         end
       end
@@ -462,7 +468,9 @@ module lnd_mshr_formal
       end
       if (u_mshr.entry_valid[i] && u_mshr.entry_allocating[i] &&
           (u_mshr.entry_way[i] == op_s2.way) &&
-          (set_of(u_mshr.entry_line_addr[i], SetBits) == set_s2)) begin
+          (set_of(
+              u_mshr.entry_line_addr[i], SetBits
+          ) == set_s2)) begin
         victim_held = 1'b1;
       end
     end
@@ -480,7 +488,8 @@ module lnd_mshr_formal
       mshr_alloc_fresh : assert (!(alloc_op && (u_mshr.entry_valid[op_s2.idx] || alloc_line_live)));
 
       // A merge goes to the open MSHR of its own line, before its install slot
-      mshr_merge_open : assert (!(merge_op && !(u_mshr.entry_open[op_s2.idx] &&
+      mshr_merge_open :
+      assert (!(merge_op && !(u_mshr.entry_open[op_s2.idx] &&
           (u_mshr.entry_line_addr[op_s2.idx] == op_s2.line_addr) &&
           !install_taken_q[op_s2.idx])));
 
@@ -492,57 +501,67 @@ module lnd_mshr_formal
 
       // Check the invariants the induction needs
       way_one_mshr : assert (!duplicate_way);
-      free_count_step : assert (u_mshr.free_count_q ==
-          MshrCountWidth'(NumMshrs - $countones(u_mshr.entry_valid)));
+      free_count_step :
+      assert (u_mshr.free_count_q == MshrCountWidth'(NumMshrs - $countones(u_mshr.entry_valid)));
       state_s2_current : assert (!(valid_s2_q && (state_s2_q != state_q[set_s2])));
-      install_offer_ready : assert (!(u_mshr.install_valid_q &&
-          !u_mshr.entry_install_req[u_mshr.install_q.idx]));
-      install_offer_one : assert (u_mshr.install_offer_q ==
+      install_offer_ready :
+      assert (!(u_mshr.install_valid_q && !u_mshr.entry_install_req[u_mshr.install_q.idx]));
+      install_offer_one :
+      assert (u_mshr.install_offer_q ==
           (u_mshr.install_valid_q ? (NumMshrs'(1) << u_mshr.install_q.idx) : '0));
-      replay_offer_one : assert (u_mshr.replay_offer_q ==
+      replay_offer_one :
+      assert (u_mshr.replay_offer_q ==
           (u_mshr.replay_valid_q ? (NumMshrs'(1) << u_mshr.replay_q.idx) : '0));
-      replay_offer_ready : assert (!(u_mshr.replay_valid_q &&
-          !u_mshr.entry_replay_req[u_mshr.replay_q.idx]));
-      install_offer_line : assert (!(u_mshr.install_valid_q && !(
+      replay_offer_ready :
+      assert (!(u_mshr.replay_valid_q && !u_mshr.entry_replay_req[u_mshr.replay_q.idx]));
+      install_offer_line :
+      assert (!(u_mshr.install_valid_q && !(
           (u_mshr.install_q.line_addr == u_mshr.entry_line_addr[u_mshr.install_q.idx]) &&
           (u_mshr.install_q.way == u_mshr.entry_way[u_mshr.install_q.idx]) &&
           (u_mshr.install_q.part == u_mshr.entry_part[u_mshr.install_q.idx]))));
-      replay_offer_line : assert (!(u_mshr.replay_valid_q && !(
+      replay_offer_line :
+      assert (!(u_mshr.replay_valid_q && !(
           (u_mshr.replay_q.line_addr == u_mshr.entry_line_addr[u_mshr.replay_q.idx]) &&
           (u_mshr.replay_q.way == u_mshr.entry_way[u_mshr.replay_q.idx]) &&
           (u_mshr.replay_q.allocating == u_mshr.entry_allocating[u_mshr.replay_q.idx]) &&
           (u_mshr.replay_q.fill_err == u_mshr.entry_fill_err[u_mshr.replay_q.idx]) &&
           (u_mshr.replay_q.last == u_mshr.entry_last[u_mshr.replay_q.idx]) &&
           (u_mshr.replay_q.target == u_mshr.entry_head[u_mshr.replay_q.idx]))));
-      install_slot_s1 : assert (!(install_s1 && !((entry_phase[slot_s1_q.mshr] == MshrInstall) &&
+      install_slot_s1 :
+      assert (!(install_s1 && !((entry_phase[slot_s1_q.mshr] == MshrInstall) &&
           (slot_s1_q.hdr.line_addr == u_mshr.entry_line_addr[slot_s1_q.mshr]) &&
           (slot_s1_q.way == u_mshr.entry_way[slot_s1_q.mshr]))));
-      install_slot_s2 : assert (!(install_s2 && !((entry_phase[slot_s2_q.mshr] == MshrInstall) &&
+      install_slot_s2 :
+      assert (!(install_s2 && !((entry_phase[slot_s2_q.mshr] == MshrInstall) &&
           (slot_s2_q.hdr.line_addr == u_mshr.entry_line_addr[slot_s2_q.mshr]) &&
           (slot_s2_q.way == u_mshr.entry_way[slot_s2_q.mshr]))));
       install_slot_one : assert (!(install_s1 && install_s2 && (slot_s1_q.mshr == slot_s2_q.mshr)));
-      replay_slot_s1 : assert (!(replay_s1 && !((entry_phase[slot_s1_q.mshr] == MshrReplay) &&
+      replay_slot_s1 :
+      assert (!(replay_s1 && !((entry_phase[slot_s1_q.mshr] == MshrReplay) &&
           entry_busy[slot_s1_q.mshr] &&
           (slot_s1_q.hdr.line_addr == u_mshr.entry_line_addr[slot_s1_q.mshr]) &&
           (slot_s1_q.way == u_mshr.entry_way[slot_s1_q.mshr]) &&
           (slot_s1_q.last == u_mshr.entry_last[slot_s1_q.mshr]) &&
           (slot_s1_q.buffered == !u_mshr.entry_allocating[slot_s1_q.mshr]))));
-      replay_slot_s2 : assert (!(replay_s2 && !((entry_phase[slot_s2_q.mshr] == MshrReplay) &&
+      replay_slot_s2 :
+      assert (!(replay_s2 && !((entry_phase[slot_s2_q.mshr] == MshrReplay) &&
           entry_busy[slot_s2_q.mshr] &&
           (slot_s2_q.hdr.line_addr == u_mshr.entry_line_addr[slot_s2_q.mshr]) &&
           (slot_s2_q.way == u_mshr.entry_way[slot_s2_q.mshr]) &&
           (slot_s2_q.last == u_mshr.entry_last[slot_s2_q.mshr]) &&
           (slot_s2_q.buffered == !u_mshr.entry_allocating[slot_s2_q.mshr]))));
       replay_slot_one : assert (!(replay_s1 && replay_s2 && (slot_s1_q.mshr == slot_s2_q.mshr)));
-      replay_offer_idle : assert (!(u_mshr.replay_valid_q &&
+      replay_offer_idle :
+      assert (!(u_mshr.replay_valid_q &&
           ((replay_s1 && (slot_s1_q.mshr == u_mshr.replay_q.idx)) ||
            (replay_s2 && (slot_s2_q.mshr == u_mshr.replay_q.idx)))));
-      ar_offer_one : assert (u_mshr.ar_offer_q ==
-          (u_mshr.ar_valid_q ? (NumMshrs'(1) << u_mshr.ar_idx_q) : '0));
+      ar_offer_one :
+      assert (u_mshr.ar_offer_q == (u_mshr.ar_valid_q ? (NumMshrs'(1) << u_mshr.ar_idx_q) : '0));
       for (int i = 0; i < NumMshrs; i++) begin
         assert (!(u_mshr.ar_offer_q[i] && (entry_phase[i] != MshrFetchAr)));
-        assert (!(u_mshr.entry_valid[i] && u_mshr.entry_allocating[i] &&
-            !state_q[set_of(u_mshr.entry_line_addr[i], SetBits)].reserved[u_mshr.entry_way[i]]));
+        assert (!(u_mshr.entry_valid[i] && u_mshr.entry_allocating[i] && !state_q[set_of(
+            u_mshr.entry_line_addr[i], SetBits
+        )].reserved[u_mshr.entry_way[i]]));
         assert (!((entry_phase[i] == MshrInstall) && !install_taken_q[i]));
         assert (!((entry_phase[i] inside {MshrReady, MshrInstall}) && !u_mshr.entry_allocating[i]));
         assert (!(install_taken_q[i] &&
