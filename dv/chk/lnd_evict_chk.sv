@@ -17,6 +17,8 @@ module lnd_evict_chk
     input logic         [EvictIdxWidth-1:0] evict_tag_alloc_idx_s2,
     input logic                             tag_evict_data_valid_s6,
     input logic         [EvictIdxWidth-1:0] tag_evict_data_idx_s6,
+    input line_data_t                       tag_evict_data_s6,
+    input line_strb_t                       data_strb,
     input logic                             evict_tag_retire_valid,
     input logic         [EvictIdxWidth-1:0] evict_tag_retire_idx,
     input logic         [     NumEvict-1:0] evict_live,
@@ -24,6 +26,10 @@ module lnd_evict_chk
     input logic         [EvictIdxWidth-1:0] mshr_evict_pin_idx,
     input logic                             mshr_evict_copy_valid,
     input logic         [EvictIdxWidth-1:0] mshr_evict_copy_idx,
+    input logic                             copy_read,
+    input logic         [EvictIdxWidth-1:0] copy_read_idx,
+    input logic                             evict_mshr_copy_valid,
+    input line_data_t                       evict_mshr_copy_data,
     input logic                             m_axi_awvalid,
     input logic                             m_axi_awready,
     input logic         [   MemIdWidth-1:0] m_axi_awid,
@@ -89,10 +95,26 @@ module lnd_evict_chk
   logic        [NumEvict-1:0] entry_aw_done_q;
   logic                       older_aw_pending;
   line_addr_t                 aw_line;
+  line_data_t                 entry_data_q     [NumEvict];
+  line_data_t                 copy_expect_q;
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign w_fire  = m_axi_wvalid && m_axi_wready;
   assign aw_line = m_axi_awaddr[AddrWidth-1:LineOffsetBits];
+
+  // Shadow of each entry's line data, and the data a copy read should return
+  always_ff @(posedge clk) begin
+    if (tag_evict_data_valid_s6) begin
+      for (int b = 0; b < LineBytes; b++) begin
+        if (data_strb[b]) begin
+          entry_data_q[tag_evict_data_idx_s6][b*8+:8] <= tag_evict_data_s6[b*8+:8];
+        end
+      end
+    end
+    if (copy_read) begin
+      copy_expect_q <= entry_data_q[copy_read_idx];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,11 +257,23 @@ module lnd_evict_chk
                    && !copy_pending_q[mshr_evict_copy_idx])
   else $error("lnd_evict: copy from an entry that is not pinned");
 
+  // A copy returns the line data of the entry it read
+  assert property (@(posedge clk) disable iff (!rst_n) copy_read |->
+                   (live_q[copy_read_idx] && has_data_q[copy_read_idx]
+                   && !partial_q[copy_read_idx]))
+  else $error("lnd_evict: copy read of an entry without its full line");
+  assert property (@(posedge clk) disable iff (!rst_n) evict_mshr_copy_valid |->
+                   evict_mshr_copy_data == copy_expect_q)
+  else $error("lnd_evict: copy data differ from the entry's line");
+
   // Retirement
   assert property (@(posedge clk) disable iff (!rst_n) evict_tag_retire_valid |->
                    live_q[evict_tag_retire_idx] && b_done_q[evict_tag_retire_idx]
                    && !pinned_q[evict_tag_retire_idx])
   else $error("lnd_evict: retirement of an entry pinned or without its B");
+  assert property (@(posedge clk) disable iff (!rst_n) evict_tag_retire_valid |->
+                   !copy_pending_q[evict_tag_retire_idx])
+  else $error("lnd_evict: retirement of an entry with a copy pending");
   assert property (@(posedge clk) disable iff (!rst_n) evict_tag_retire_valid |->
                    !(mshr_evict_pin_valid && mshr_evict_pin_idx == evict_tag_retire_idx))
   else $error("lnd_evict: pin of an entry that retires in the same cycle");

@@ -19,6 +19,8 @@ module lnd_mshr_chk
     input mshr_op_t                           op_s2,
     input logic                               install_valid,
     input mshr_install_t                      install,
+    input logic                               install_take,
+    input way_idx_t      [      NumMshrs-1:0] entry_way,
     input logic                               replay_valid,
     input mshr_replay_t                       replay,
     input logic                               replay_offer_valid,
@@ -39,6 +41,8 @@ module lnd_mshr_chk
   logic                     offer_kept_q;
   mshr_idx_t                offer_idx_q;
   logic                     new_offer;
+  logic                     alloc_line_live;
+  logic      [NumMshrs-1:0] install_taken_q;
 
   // Head targets that can be served now
   function automatic logic can_serve(mshr_target_t target, logic [NumPorts-1:0] credit);
@@ -64,6 +68,32 @@ module lnd_mshr_chk
     end
   end
 
+  // Live MSHR of the line an allocation names
+  always_comb begin
+    alloc_line_live = 1'b0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (entry_valid[i] && (entry_line_addr[i] == op_s2.line_addr)) begin
+        alloc_line_live = 1'b1;
+      end
+    end
+  end
+
+  // Note each install slot taken until the MSHR is allocated or re-armed again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      install_taken_q <= '0;
+    end else begin
+      for (int i = 0; i < NumMshrs; i++) begin
+        if (op_valid_s2 && (op_s2.idx == mshr_idx_t'(i)) &&
+            (op_s2.op inside {MshrOpAlloc, MshrOpRearm})) begin
+          install_taken_q[i] <= 1'b0;
+        end else if (install_take && (install.idx == mshr_idx_t'(i))) begin
+          install_taken_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // At most one MSHR per line
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate_line)
   else $error("lnd_mshr: two MSHRs for one line");
@@ -82,8 +112,23 @@ module lnd_mshr_chk
       (op_valid_s2 && (op_s2.op == MshrOpAlloc)) |-> !entry_valid[op_s2.idx])
   else $error("lnd_mshr: allocation of a live MSHR");
   assert property (@(posedge clk) disable iff (!rst_n)
+      (op_valid_s2 && (op_s2.op == MshrOpAlloc)) |-> !alloc_line_live)
+  else $error("lnd_mshr: second MSHR allocated for a line");
+  assert property (@(posedge clk) disable iff (!rst_n)
       (op_valid_s2 && (op_s2.op == MshrOpMerge)) |-> entry_open[op_s2.idx])
   else $error("lnd_mshr: merge into an MSHR that issued its install");
+
+  // No merge and no second install once the install slot has been taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_valid_s2 && (op_s2.op == MshrOpMerge)) |-> !install_taken_q[op_s2.idx])
+  else $error("lnd_mshr: merge after the install slot was taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_take |-> (install_valid && !install_taken_q[install.idx]))
+  else $error("lnd_mshr: install slot taken twice for one fill");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid |-> ((install.line_addr == entry_line_addr[install.idx]) &&
+      (install.way == entry_way[install.idx])))
+  else $error("lnd_mshr: install offer names another line or way");
   assert property (@(posedge clk) disable iff (!rst_n)
       (op_valid_s2 && (op_s2.op inside {MshrOpInstalled, MshrOpInstallAck, MshrOpPop, MshrOpRearm,
                                         MshrOpRetry})) |-> entry_valid[op_s2.idx])

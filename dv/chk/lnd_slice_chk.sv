@@ -6,42 +6,48 @@ module lnd_slice_chk
 #(
     parameter int SetsPerSlice = 1024
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
+    input logic                                                            clk,
+    input logic                                                            rst_n,
     // MSHRs
-    input logic       [       NumMshrs-1:0] mshr_valid,
-    input logic       [       NumMshrs-1:0] mshr_allocating,
-    input line_addr_t [       NumMshrs-1:0] mshr_line_addr,
-    input way_idx_t   [       NumMshrs-1:0] mshr_way,
+    input logic       [       NumMshrs-1:0]                                mshr_valid,
+    input logic       [       NumMshrs-1:0]                                mshr_allocating,
+    input line_addr_t [       NumMshrs-1:0]                                mshr_line_addr,
+    input way_idx_t   [       NumMshrs-1:0]                                mshr_way,
+    input logic                                                            mshr_op_valid,
+    input mshr_op_t                                                        mshr_op,
     // eviction buffer
-    input logic       [       NumEvict-1:0] evict_live,
-    input logic       [EvictCountWidth-1:0] evict_free_count,
+    input logic       [       NumEvict-1:0]                                evict_live,
+    input logic       [EvictCountWidth-1:0]                                evict_free_count,
+    input logic       [       NumEvict-1:0]                                evict_b_done,
+    input logic       [       NumEvict-1:0][LineAddrWidth-1:SliceIdxWidth] evict_key,
     // prefill queue
-    input logic                             pf_pop,
-    input logic       [                1:0] pf_count,
-    input logic                             pf_done_valid,
+    input logic                                                            pf_pop,
+    input logic       [                1:0]                                pf_count,
+    input logic                                                            pf_done_valid,
     // crossbar
-    input logic       [       NumPorts-1:0] req_valid,
-    input logic       [       NumPorts-1:0] req_issue,
+    input logic       [       NumPorts-1:0]                                req_valid,
+    input logic       [       NumPorts-1:0]                                req_issue,
     // AXI4 master
-    input logic                             m_axi_awvalid,
-    input logic                             m_axi_awready,
-    input logic       [     MemIdWidth-1:0] m_axi_awid,
-    input logic       [      AddrWidth-1:0] m_axi_awaddr,
-    input logic                             m_axi_wvalid,
-    input logic                             m_axi_wready,
-    input logic       [      DataWidth-1:0] m_axi_wdata,
-    input logic       [      StrbWidth-1:0] m_axi_wstrb,
-    input logic                             m_axi_wlast,
-    input logic                             m_axi_arvalid,
-    input logic                             m_axi_arready,
-    input logic       [     MemIdWidth-1:0] m_axi_arid,
-    input logic       [      AddrWidth-1:0] m_axi_araddr
+    input logic                                                            m_axi_awvalid,
+    input logic                                                            m_axi_awready,
+    input logic       [     MemIdWidth-1:0]                                m_axi_awid,
+    input logic       [      AddrWidth-1:0]                                m_axi_awaddr,
+    input logic                                                            m_axi_wvalid,
+    input logic                                                            m_axi_wready,
+    input logic       [      DataWidth-1:0]                                m_axi_wdata,
+    input logic       [      StrbWidth-1:0]                                m_axi_wstrb,
+    input logic                                                            m_axi_wlast,
+    input logic                                                            m_axi_arvalid,
+    input logic                                                            m_axi_arready,
+    input logic       [     MemIdWidth-1:0]                                m_axi_arid,
+    input logic       [      AddrWidth-1:0]                                m_axi_araddr
 );
 
   localparam int SetBits = $clog2(SetsPerSlice);
 
   logic shared_way;
+  logic victim_held;
+  logic write_back_open;
 
   // Two allocating MSHRs holding one way of one set
   always_comb begin
@@ -64,6 +70,41 @@ module lnd_slice_chk
   // At most one live allocation per way
   assert property (@(posedge clk) disable iff (!rst_n) !shared_way)
   else $error("lnd_slice: two MSHRs hold one way");
+
+  // Way of a new allocation held by a live MSHR, whose targets wait for it
+  always_comb begin
+    victim_held = 1'b0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (mshr_valid[i] && mshr_allocating[i] && (mshr_way[i] == mshr_op.way) && (set_of(
+              mshr_line_addr[i], SetBits
+          ) == set_of(
+              mshr_op.line_addr, SetBits
+          ))) begin
+        victim_held = 1'b1;
+      end
+    end
+  end
+
+  // A way whose MSHR still has targets to serve is never taken as a victim
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mshr_op_valid && (mshr_op.op == MshrOpAlloc) && mshr_op.allocating) |-> !victim_held)
+  else $error("lnd_slice: victim way still held by a live MSHR");
+
+  // Live eviction entries of the line a fill reads whose write-back has no B yet
+  always_comb begin
+    write_back_open = 1'b0;
+    for (int entry = 0; entry < NumEvict; entry++) begin
+      if (evict_live[entry] && !evict_b_done[entry] &&
+          (evict_key[entry] == m_axi_araddr[AddrWidth-1:LineOffsetBits+SliceIdxWidth])) begin
+        write_back_open = 1'b1;
+      end
+    end
+  end
+
+  // A line whose write-back has no B yet is never read from DRAM
+  assert property (@(posedge clk) disable iff (!rst_n) (m_axi_arvalid && m_axi_arready) |->
+                   !write_back_open)
+  else $error("lnd_slice: DRAM read of a line whose write-back has no B yet");
 
   // Eviction entries are either free or live
   assert property (@(posedge clk) disable iff (!rst_n) (32'(evict_free_count) + $countones(

@@ -16,6 +16,8 @@ bind lnd_mshr lnd_mshr_chk u_lnd_mshr_chk (
     .op_s2             (tag_mshr_op_s2),
     .install_valid     (install_valid_q),
     .install           (install_q),
+    .install_take      (tag_mshr_install_take_s0),
+    .entry_way         (entry_way),
     .replay_valid      (replay_valid_q),
     .replay            (replay_q),
     .replay_offer_valid(mshr_tag_replay_valid),
