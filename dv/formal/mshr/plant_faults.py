@@ -2,13 +2,14 @@
 # Planted faults for the hazard proofs
 """Run each proof of a fault table on a copy of the RTL with one line changed.
 
-Usage: plant_faults.py TABLE [TABLE ...]
+Usage: plant_faults.py TABLE[:ROW,...] [TABLE[:ROW,...] ...]
 
 A table has the tab-separated columns file, old, new and proof. The old line
 must appear exactly once in the file (leading and trailing blanks ignored). The
 proof is an .sby file beside the table, with an optional task after a colon.
 A fault counts as caught only when the proof ends in FAIL; a pass, an error or
-a time-out leaves it uncaught, and the script then exits 1.
+a time-out leaves it uncaught, and the script then exits 1. Rows are counted
+from 1 and all are run unless some are named.
 """
 
 import csv
@@ -66,11 +67,15 @@ def main():
         sys.exit(__doc__)
     os.environ.setdefault("TMPDIR", "/tmp")
     missed = 0
-    for table in sys.argv[1:]:
+    for argument in sys.argv[1:]:
+        table, _, chosen = argument.partition(":")
         table_dir = os.path.dirname(os.path.abspath(table))
         with open(table, encoding="utf-8", newline="") as handle:
             rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
+        wanted = {int(number) for number in chosen.split(",") if number}
         for number, row in enumerate(rows, 1):
+            if wanted and number not in wanted:
+                continue
             print(f"{os.path.basename(table_dir)} fault {number}: {row['file']} ({row['proof']})",
                   flush=True)
             try:
