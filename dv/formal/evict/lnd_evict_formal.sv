@@ -97,6 +97,13 @@ module lnd_evict_formal
   evict_idx_t   [   NumMshrs-1:0]                  copy_src_q;
   line_addr_t   [   NumMshrs-1:0]                  copy_line_q;
 
+  // B answers, matched to the oldest write-back of their ID in AW order
+  logic         [   NumEvict-1:0]                  shadow_answered_q;
+  logic         [   NumEvict-1:0][   NumEvict-1:0] shadow_issued_before_q;
+  logic         [   NumEvict-1:0][ MemIdWidth-1:0] shadow_awid_q;
+  logic         [   NumEvict-1:0]                  b_pending;
+  logic         [   NumEvict-1:0]                  b_answer;
+
   // Write-backs of each ID waiting for B
   logic         [     NumIds-1:0][EvictIdxWidth:0] b_owed_q;
 
@@ -324,15 +331,33 @@ module lnd_evict_formal
     end
   end
 
+  // Find the write-back a B answers
+  always_comb begin
+    for (int entry = 0; entry < NumEvict; entry++) begin
+      b_pending[entry] = shadow_live_q[entry] && shadow_aw_sent_q[entry] &&
+          !shadow_answered_q[entry] && (shadow_awid_q[entry] == bid);
+    end
+    for (int entry = 0; entry < NumEvict; entry++) begin
+      b_answer[entry] = b_take && b_pending[entry] &&
+          !(|(b_pending & shadow_issued_before_q[entry]));
+    end
+  end
+
   // Follow the entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_live_q      <= '0;
-      shadow_data_owed_q <= '0;
-      shadow_aw_sent_q   <= '0;
-      shadow_older_q     <= '0;
-      b_owed_q           <= '0;
+      shadow_live_q          <= '0;
+      shadow_data_owed_q     <= '0;
+      shadow_aw_sent_q       <= '0;
+      shadow_older_q         <= '0;
+      shadow_answered_q      <= '0;
+      shadow_issued_before_q <= '0;
+      b_owed_q               <= '0;
     end else begin
+      shadow_answered_q <= shadow_answered_q | b_answer;
+      if (aw_fire) begin
+        shadow_issued_before_q[aw_entry] <= shadow_live_q & shadow_aw_sent_q & ~shadow_answered_q;
+      end
       if (retire_valid) begin
         shadow_live_q[retire_idx] <= 1'b0;
       end
@@ -346,9 +371,11 @@ module lnd_evict_formal
         shadow_live_q[alloc_idx]      <= 1'b1;
         shadow_data_owed_q[alloc_idx] <= 1'b1;
         shadow_aw_sent_q[alloc_idx]   <= 1'b0;
+        shadow_answered_q[alloc_idx]  <= 1'b0;
         shadow_older_q[alloc_idx]     <= shadow_live_q;
         for (int entry = 0; entry < NumEvict; entry++) begin
           shadow_older_q[entry][alloc_idx] <= 1'b0;
+          shadow_issued_before_q[entry][alloc_idx] <= 1'b0;
         end
       end
       for (int id = 0; id < NumIds; id++) begin
@@ -359,6 +386,9 @@ module lnd_evict_formal
   end
 
   always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      shadow_awid_q[aw_entry] <= awid;
+    end
     if (alloc_valid) begin
       shadow_line_q[alloc_idx] <= alloc_line;
       shadow_full_q[alloc_idx] <= !alloc_partial;
@@ -382,7 +412,7 @@ module lnd_evict_formal
     write_back_open = 1'b0;
     older_unsent = 1'b0;
     for (int entry = 0; entry < NumEvict; entry++) begin
-      if (u_evict.live_q[entry] && !u_evict.b_done_q[entry] &&
+      if (shadow_live_q[entry] && !shadow_answered_q[entry] &&
           (shadow_line_q[entry] == ar_line)) begin
         write_back_open = 1'b1;
       end
@@ -396,8 +426,10 @@ module lnd_evict_formal
   always_comb begin
     if (rst_n) begin
 `ifdef EVICT_READ
-      // A line whose write-back has no B yet is never read from DRAM
+      // A line whose write-back has no B yet is never read from DRAM, and an
+      // entry retires only after its B
       evict_read_after_b : assert (!(ar_fire && write_back_open));
+      evict_retire_after_b : assert (!(retire_valid && !shadow_answered_q[retire_idx]));
 `endif
 
 `ifdef EVICT_COPY

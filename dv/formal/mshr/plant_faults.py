@@ -8,7 +8,8 @@ A table has the tab-separated columns file, old, new and proof. The old line
 must appear exactly once in the file (leading and trailing blanks ignored). The
 proof is an .sby file beside the table, with an optional task after a colon.
 A fault counts as caught only when the proof ends in FAIL; a pass, an error or
-a time-out leaves it uncaught, and the script then exits 1. Rows are counted
+a time-out (FAULT_TIMEOUT seconds, 600 unless set) leaves it uncaught, and the
+script then exits 1. Rows are counted
 from 1 and all are run unless some are named.
 """
 
@@ -21,7 +22,7 @@ import tempfile
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
-TIMEOUT = 600
+TIMEOUT = int(os.environ.get("FAULT_TIMEOUT", "600"))
 
 
 def plant(path, old, new):
