@@ -39,7 +39,8 @@ First review
      - high
      - From the cycle its install issues, an MSHR takes no more merges. Such
        a slot is rejected and its retry hits.
-     - Slice tests ``fill_install_sweep`` and ``failed_fill_merge_sweep``; pipeline model ``FIX_INSTALL_REJECT``
+     - Slice tests ``fill_install_sweep`` and ``failed_fill_merge_sweep``; pipeline model ``FIX_INSTALL_REJECT``;
+       proof ``dv/formal/mshr/mshr.sby`` (``mshr_merge_open``)
    * - 3
      - A dirty eviction of X and a non-allocating partial write to X one
        cycle later. The younger entry sends first and the older full line
@@ -47,7 +48,8 @@ First review
      - high
      - An entry never sends AW while an older entry for the same line has not
        sent. Same-line entries share AWID.
-     - Top test ``top_review3``; eviction buffer test ``evict_slice1``
+     - Top test ``top_review3``; eviction buffer test ``evict_slice1``; proof
+       ``dv/formal/evict/evict.sby``, task ``order``
    * - 4
      - After install, a walk, a consume-once target or a new eviction
        removes the line and the next read target replays and misses. A second
@@ -63,7 +65,8 @@ First review
      - medium
      - No retirement while an MSHR copies from an entry. A retirement in the
        S1 match cycle is forwarded, and the miss reads DRAM.
-     - Slice test ``evict_b_sweep``; eviction buffer test ``evict_slice1``
+     - Slice test ``evict_b_sweep``; eviction buffer test ``evict_slice1``; proof
+       ``dv/formal/evict/evict.sby``, tasks ``retire`` and ``copy``
    * - 6
      - Clean and invalidate of a partition whose set holds two dirty lines.
        The first slot invalidates both and writes back one, so the other
@@ -143,7 +146,8 @@ Second review
      - A line whose MSHR still has read targets to replay is never chosen as
        victim. A request rejected for that reason wakes when the last target
        has been served.
-     - Slice test ``held_response_queue``; message and pipeline models ``FIX_VICTIM_GUARD``
+     - Slice test ``held_response_queue``; message and pipeline models ``FIX_VICTIM_GUARD``;
+       proof ``dv/formal/mshr/mshr.sby`` (``mshr_victim_guard``)
    * - R2
      - A flush reports done while a dirty line of the partition, evicted by an
        ordinary miss just before the walker reached its set, still waits in

@@ -1,0 +1,260 @@
+Hazard proofs
+=============
+
+The MSHRs and the eviction buffer keep the slice coherent with DRAM while
+lines are fetched and written back. Their hazard rules are proved with
+SymbiYosys on small copies of the real units, and each rule is also written as
+a concurrent assertion in the bound checkers, so that every simulation checks
+it at full size.
+
+A harness wraps one or two real units. It gives the units a reduced copy of
+``lnd_pkg`` and drives their inputs freely, apart from the assumptions listed
+for it. The reduced package is written at run time by
+``dv/formal/mshr/reduce_pkg.py``, which stops the proof when a named figure is
+no longer in the package. Each property is one immediate assertion, because
+Yosys through ``read_slang`` takes no implication or delay. History that a
+property needs is kept in registers of the harness.
+
+Run a proof from its folder with ``TMPDIR=/tmp sby -f mshr.sby`` or
+``sby -f evict.sby``. The eviction buffer proof has the tasks ``read``,
+``copy``, ``order`` and ``retire``, which ``sby -f evict.sby`` runs one after
+the other (add ``-j 4`` to run them at once).
+
+MSHR hazards
+------------
+
+The harness ``dv/formal/mshr/lnd_mshr_formal.sv`` holds ``lnd_mshr`` with its
+entries, the S2 decision ``lnd_tag_pipe_decide`` and the victim choice
+``lnd_tag_pipe_victim``. Around them it rebuilds the parts of
+``lnd_tag_pipe`` that link them: the S0 slot built from an install, a replay or
+a port or prefill request, the S1 and S2 registers, the S1 lookup that closes
+an MSHR whose install is offered, the S2 check of the MSHR's open flag, and
+the set state (valid, dirty, reserved and RRPV of each way), read at S1 and
+written at S2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``mshr_one_per_line``
+     - No two live MSHRs hold the same line.
+   * - ``mshr_alloc_fresh``
+     - An allocation goes to a free MSHR, for a line that no live MSHR holds,
+       so a lookup of a line with a live MSHR merges or is rejected.
+   * - ``mshr_merge_open``
+     - A merge goes to an open MSHR of its own line, and never after the
+       cycle in which that MSHR's install slot was taken (review finding 2).
+   * - ``mshr_install_once``
+     - An MSHR's install slot is taken once per fill.
+   * - ``mshr_victim_guard``
+     - An allocating miss never takes as its victim the way of a live MSHR,
+       which still has targets to serve in that way (review finding R1).
+
+The proof is by k-induction over 14 cycles. The base case needs that depth to
+reach the planted faults below, while the induction step already closes at 8.
+The assertions under "Check the invariants the
+induction needs" make it inductive: the free count, the install, replay and
+fill offers against their entries, the install and replay slots in S1 and S2
+against their MSHRs, one live MSHR per way, the reserved bit of every way an
+allocating MSHR holds, and the state that S2 writes back.
+
+The sizes are 4 MSHRs of 2 targets, 2 ports, 4 ways in 4 sets, 8-bit line
+addresses and 128-bit lines (``NumMshrs=4``, ``MaxTargets=2``,
+``NumPorts=2``, ``NumWays=4``, ``MaxSetsPerSlice=4``, ``AddrWidth=12``,
+``LineBytes=16``, ``DataWidth=64``).
+
+The harness assumes that a slot at S0 is in a different set from the slot at
+S1, as the S0 arbiter ensures, so that same-set slots are two cycles apart.
+It leaves out the walker (no walk slots), the tag compare (the hit and its way
+are free inputs), the eviction buffer (its lookup, free count and entry index
+are free inputs) and the data array. The fill data, copies, credits and
+wake-ups reach the MSHRs as free inputs. The state RAM with its registered
+forward is modelled as one register per set, read in the S1 cycle. Because
+the harness restates the S1 and S2 lines of ``lnd_tag_pipe``, a fault in those
+lines of the RTL is not seen by the proof.
+
+Eviction buffer hazards
+-----------------------
+
+The harness ``dv/formal/evict/lnd_evict_formal.sv`` holds ``lnd_evict`` with
+its line store ``lnd_evict_wdata``. It keeps a shadow of every entry (line,
+data, allocation order, AW sent and B received) and matches each B to the
+oldest write-back of its ID in AW order, as AXI requires, so that the read
+proof does not rest on the unit's own B state. It models the MSHR side: a fill read for
+a line whose S1 lookup missed, sent into the unit and followed through the AR
+queue, and one copy per MSHR, pinned at S2 on a full-line match and asked for
+once from a later cycle. Like the tag pipeline, the harness drops a match on
+an entry that retires in the S1 cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 30 55
+
+   * - Task
+     - Assertion
+     - Rule
+   * - ``read``
+     - ``evict_read_after_b``, ``evict_retire_after_b``
+     - An AR is never sent for a line that has a live entry without its B,
+       and an entry retires only after its B.
+   * - ``copy``
+     - ``evict_match_line``, ``evict_pin_line``, ``evict_copy_data``
+     - A lookup match names a live entry of the line, a pin lands on it, and
+       the copy returns exactly the data the entry was given.
+   * - ``order``
+     - ``evict_aw_order``
+     - Same-line entries send AW in allocation order, and an AW carries the
+       line of its entry (review finding 3).
+   * - ``retire``
+     - ``evict_retire_copy``
+     - No entry retires from its pin until its copy has been delivered to
+       the MSHR (review finding 5).
+
+The sizes are 2 entries, 2 MSHRs, 4 memory IDs, 8-bit line addresses and
+32-bit lines (``NumEvict=2``, ``NumMshrs=2``, ``MemIdWidth=2``,
+``AddrWidth=10``, ``LineBytes=4``, ``DataWidth=16``), for slice 0.
+
+The harness assumes that the tag pipeline allocates only while an entry is
+free, only lines of its slice, and never a line that is being fetched: such a
+line is neither cached nor taken by a write, which merges into its MSHR or is
+rejected. It also assumes that an allocation at S2 is not for the line looked
+up at S1, which lies in another set, that line data arrive once per entry,
+and that a B comes only for an ID with a write-back in flight. The memory may
+send that B before the write data, and may hold AWREADY, WREADY and ARREADY
+low for any time. The harness leaves out the tag pipeline's timing between S2
+and S6, the fill data and the write-back error report.
+
+Assertions in simulation
+------------------------
+
+The same rules are checked at full size in every simulation by the bound
+checkers. Those that span the tag pipeline and a unit sit in the slice
+checker, because the unit testbenches drive the units without the tag
+pipeline's rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker
+     - Rules
+   * - ``lnd_mshr_chk``
+     - one MSHR per line, no allocation for a line with a live MSHR, no merge
+       after the install slot was taken, one install slot per fill, and an
+       install offer that names its MSHR's line and way
+   * - ``lnd_slice_chk``
+     - no victim way held by a live allocating MSHR, and no DRAM read of a
+       line that has a live eviction entry without its B
+   * - ``lnd_evict_chk``
+     - a copy reads a live full entry that has its data and returns that
+       data, no retirement with a copy pending, and the allocation order of
+       same-line AWs (already present)
+
+Run times and results
+---------------------
+
+The times below are wall and processor times of one run on the shared build
+machine, whose load average stood above 100 on 8 cores during these runs, so
+the wall times are far longer than on an idle machine. Together the proofs
+took 417 s of processor time. On an idle machine with 4 cores, and the four
+eviction buffer tasks run at once (``sby -j 4``), that should come to about
+3 minutes, but this was not measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 30 30
+
+   * - Proof
+     - Engine
+     - Result
+     - Time (wall, processor)
+   * - ``mshr.sby``
+     - smtbmc yices
+     - proved, k-induction, base case and step of 14 cycles
+     - 1,404 s, 172 s
+   * - ``evict.sby``, ``order``
+     - abc pdr
+     - proved
+     - 142 s, 17 s
+   * - ``evict.sby``, ``retire``
+     - abc pdr
+     - proved
+     - 27 s, 7 s
+   * - ``evict.sby``, ``read``
+     - abc pdr
+     - proved
+     - 616 s, 79 s
+   * - ``evict.sby``, ``copy``
+     - abc pdr
+     - proved
+     - 621 s, 142 s
+
+Planted faults
+--------------
+
+Each proof was run on a copy of the RTL with one line changed, by
+``dv/formal/mshr/plant_faults.py``, which takes the tables
+``dv/formal/mshr/faults.tsv`` and ``dv/formal/evict/faults.tsv`` (columns
+file, old line, new line and proof). A fault counts as caught only when the
+proof fails with a counterexample. A proof that ends undecided on a faulty
+copy is recorded as not caught.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 14 36
+
+   * - #
+     - Fault
+     - Proof
+     - Outcome
+   * - M1
+     - ``lnd_tag_pipe_decide``: a port slot that hits an MSHR is planned as an
+       allocation
+     - ``mshr``
+     - caught, ``mshr_alloc_fresh`` (base case at 8 cycles)
+   * - M2
+     - ``lnd_mshr_entry``: an MSHR stays open for merges in its install and
+       replay phases
+     - ``mshr``
+     - caught, ``mshr_merge_open``
+   * - M3
+     - ``lnd_mshr``: the install arbiter no longer passes over the entry on
+       offer
+     - ``mshr``
+     - caught, ``install_offer_ready`` (base case at 8 cycles)
+   * - M4
+     - ``lnd_tag_pipe_victim``: reserved ways are victim candidates
+     - ``mshr``
+     - caught, ``mshr_victim_guard`` (base case at 8 cycles)
+   * - M5
+     - ``lnd_tag_pipe_decide``: a served replay frees its way before the last
+       target
+     - ``mshr``
+     - caught, the reserved-way invariant
+   * - E1
+     - ``lnd_evict``: a B may go to an entry that waits for an older B of its
+       ID
+     - ``read``
+     - caught, ``evict_retire_after_b``
+   * - E2
+     - ``lnd_evict_wdata``: a copy reads the entry at the head of the AW order
+     - ``copy``
+     - caught, ``evict_copy_data``
+   * - E3
+     - ``lnd_evict``: an entry waiting for an older same-line AW is an AW
+       candidate
+     - ``order``
+     - caught, ``evict_aw_order``
+   * - E4
+     - ``lnd_evict``: a pinned entry is a retirement candidate
+     - ``retire``
+     - caught, ``evict_retire_copy``
+
+Faults M1, M3 and M4 were run while the base case was 8 cycles deep. The
+final proof checks those cycles too. An MSHR kept open in its install phase
+alone was tried first and is not a fault the design can show: the install slot
+holds S0 in the cycle it is taken, so the next merge candidate reaches S2 only
+after the install's own S2, when the MSHR is in its replay phase and the S2
+check refuses the merge. The proof found no counterexample within 14 cycles.
