@@ -16,9 +16,9 @@ Yosys through ``read_slang`` takes no implication or delay. History that a
 property needs is kept in registers of the harness.
 
 Run a proof from its folder with ``TMPDIR=/tmp sby -f mshr.sby`` or
-``sby -f evict.sby``. The eviction buffer proof has the tasks ``read``,
-``copy``, ``order`` and ``retire``, which ``sby -f evict.sby`` runs one after
-the other (add ``-j 4`` to run them at once).
+``TMPDIR=/tmp sby -j 4 -f evict.sby``. The eviction buffer proof has the tasks
+``read``, ``copy``, ``order`` and ``retire``, which sby runs at once, at most
+four processes with ``-j 4``. Name a task after the file to run it alone.
 
 MSHR hazards
 ------------
@@ -54,8 +54,8 @@ written at S2.
 
 The proof is by k-induction over 14 cycles. The base case needs that depth to
 reach the planted faults below, while the induction step already closes at 8.
-The assertions under "Check the invariants the
-induction needs" make it inductive: the free count, the install, replay and
+The assertions under "Check the invariants the induction needs" make it
+inductive: the free count, the install, replay and
 fill offers against their entries, the install and replay slots in S1 and S2
 against their MSHRs, one live MSHR per way, the reserved bit of every way an
 allocating MSHR holds, and the state that S2 writes back.
@@ -82,10 +82,10 @@ The harness ``dv/formal/evict/lnd_evict_formal.sv`` holds ``lnd_evict`` with
 its line store ``lnd_evict_wdata``. It keeps a shadow of every entry (line,
 data, allocation order, AW sent and B received) and matches each B to the
 oldest write-back of its ID in AW order, as AXI requires, so that the read
-proof does not rest on the unit's own B state. It models the MSHR side: a fill read for
-a line whose S1 lookup missed, sent into the unit and followed through the AR
-queue, and one copy per MSHR, pinned at S2 on a full-line match and asked for
-once from a later cycle. Like the tag pipeline, the harness drops a match on
+proof does not rest on the unit's own B state. It models the MSHR side: a fill
+read for a line whose S1 lookup missed, sent into the unit and followed
+through the AR queue, and one copy per MSHR, pinned at S2 on a full-line match
+and asked for once from a later cycle. Like the tag pipeline, the harness drops a match on
 an entry that retires in the S1 cycle.
 
 .. list-table::
@@ -114,7 +114,9 @@ an entry that retires in the S1 cycle.
 
 The sizes are 2 entries, 2 MSHRs, 4 memory IDs, 8-bit line addresses and
 32-bit lines (``NumEvict=2``, ``NumMshrs=2``, ``MemIdWidth=2``,
-``AddrWidth=10``, ``LineBytes=4``, ``DataWidth=16``), for slice 0.
+``AddrWidth=10``, ``LineBytes=4``, ``DataWidth=16``), for slice 0. With two
+entries a line has at most two write-backs at once, so chains of three
+same-line entries, which the unit tests reach, are not covered by the proof.
 
 The harness assumes that the tag pipeline allocates only while an entry is
 free, only lines of its slice, and never a line that is being fetched: such a
@@ -149,8 +151,8 @@ pipeline's rules.
        line that has a live eviction entry without its B
    * - ``lnd_evict_chk``
      - a copy reads a live full entry that has its data and returns that
-       data, no retirement with a copy pending, and the allocation order of
-       same-line AWs (already present)
+       data, no retirement of a pinned entry or one with a copy pending, and
+       AWs of one line in allocation order
 
 Run times and results
 ---------------------
