@@ -7,10 +7,10 @@ Usage: plant_faults.py TABLE[:ROW,...] [TABLE[:ROW,...] ...]
 A table has the tab-separated columns file, old, new and proof. The old line
 must appear exactly once in the file (leading and trailing blanks ignored). The
 proof is an .sby file beside the table, with an optional task after a colon.
-A fault counts as caught only when the proof ends in FAIL; a pass, an error or
-a time-out (FAULT_TIMEOUT seconds, 600 unless set) leaves it uncaught, and the
-script then exits 1. Rows are counted
-from 1 and all are run unless some are named.
+A fault counts as caught only when the proof ends in FAIL. A pass, an error,
+an undecided proof or a time-out (FAULT_TIMEOUT seconds, 600 unless set)
+leaves it uncaught, and the script then exits 1. Rows are counted from 1, and
+every row runs unless some are named.
 """
 
 import csv
