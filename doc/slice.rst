@@ -84,9 +84,10 @@ Reserved ways
 
 An allocating miss reserves its victim way in the same state write that
 invalidates the victim. The way stays reserved through the install and until
-the MSHR has served its last target, so a line whose MSHR still has targets to
-replay is never chosen as a victim. The slot that serves the last target
-clears the bit.
+the MSHR has served its last target that needs a slot, so a line whose MSHR
+still has reads to replay is never chosen as a victim. The slot that serves
+that target clears the bit, which is the install itself when no read is left
+to replay.
 
 Requests and outcomes
 ---------------------
@@ -149,7 +150,10 @@ phase, up to eight targets in arrival order and a line buffer with a byte mask.
    * - Install
      - Install slot between S0 and S2
    * - Replay
-     - Targets served one slot each, oldest first
+     - Read targets served one slot each, oldest first
+   * - Ack
+     - Only write acknowledgements left to send. The MSHR takes no part in
+       lookups and holds no way
 
 Fill data merge under the bytes already written. A fill with an error on
 either beat installs nothing. Its MSHR goes to Replay, every read target gets
@@ -158,14 +162,40 @@ target releases the way. A non-allocating MSHR goes to Replay as soon as its
 line is complete.
 
 The install slot writes the tag at S0, the state at S2 (valid, dirty if any
-byte was written, RRPV 2) and the whole line at S3. If the oldest target is a
-write, the install slot also sends its ack at S6, and an MSHR with no other
-target retires with the install. Then each remaining target takes a replay
-slot in order. A write target produces its ack at S6. A read target is an
-ordinary lookup that hits the installed line. If the line has gone (a
+byte was written, RRPV 2) and the whole line at S3. Merges stop when the
+install is offered, so at the install every write target already has its
+bytes in the line. The install therefore hands all write targets of the MSHR
+to its acknowledge queue (see below), and finishes a prefill target at the
+head. Each read target then takes a replay slot, oldest first. A read target
+is an ordinary lookup that hits the installed line. If the line has gone (a
 consume-once target dropped it), the replay misses and the MSHR is re-armed
 with a new fill into its own reserved way, keeping its remaining targets.
-Each MSHR has at most one replay in flight.
+Each MSHR has at most one replay in flight. When the last read target has
+been served and acknowledgements are still queued, the MSHR goes to Ack. It
+is free again when its last acknowledgement has left.
+
+A failed fill installs nothing, so every target of that MSHR, write targets
+included, takes a replay slot and is answered with SLVERR there.
+
+Write acknowledgements
+~~~~~~~~~~~~~~~~~~~~~~
+
+An MSHR sends the acknowledgements handed over at its install one at a time,
+lowest target first, with a registered choice, so it sends at most one every
+other cycle. Each cycle one MSHR with an acknowledgement waiting is picked,
+round robin, into a register. The picked acknowledgement leaves on its port's
+acknowledge output unless S6 sends an acknowledgement to the same port in that
+cycle, and a new pick is made in every cycle whether it left or not. Every such
+acknowledgement is OKAY. With no contention the first one leaves three cycles
+after the install's S2, one cycle ahead of the install's S6.
+
+A picked acknowledgement that could not leave marks its port, and S0 holds the
+port's write requests (its reads go on) until an MSHR acknowledgement for the
+port has left. A port that streams write hits therefore delays the
+acknowledgements of its merged writes by a few cycles at most.
+
+The acknowledgements of one port leave the slice in no fixed order. The port
+keeps the B responses of one ID in AW order, as it does for write hits.
 
 Hazards
 -------
@@ -189,8 +219,8 @@ Hazards
      - S0 issues nothing to the set of a marked partial write between S1 and
        S5. No slot whose S3 falls in the cycle of that S6 write uses its bank
    * - Two MSHRs evicting each other's lines with a one-way mask
-     - A line stays reserved until its MSHR has served its last target, so it
-       is never a victim before its reads are answered
+     - A line stays reserved until its MSHR has served its last read target,
+       so it is never a victim before its reads are answered
    * - Reads of one ID seeing data go backwards
      - Port requests to a line whose MSHR is replaying are rejected until the
        MSHR retires
@@ -245,8 +275,9 @@ Port promises
        beat, at most one beat per port and cycle, never beyond the credits
    * - ``slice_xbar_wack_valid``
      - Exactly one ack per write line request: a hit at S6 after it passed
-       S2, a miss after its MSHR installed the line, a write around the cache
-       once its eviction entry has the data
+       S2, a miss after its MSHR installed the line (or at its replay after a
+       failed fill), a write around the cache once its eviction entry has the
+       data. At most one ack per port and cycle
    * - ``slverr``
      - A read beat whose granules could not be corrected or whose fill
        failed, a write merged into a failed fill, or a partial write over a
@@ -399,8 +430,7 @@ keep the S0 to S2 paths short:
 - The MSHR operation and index of a slot are formed from registers. The MSHR
   of an install or of a buffered replay is read at S1, because its line, head
   target and target count do not change once the install or replay is
-  offered, so even the acknowledgement of a head write at an install comes
-  from a register. Only the valid waits for the decision, so the MSHR merge
+  offered, so the install's state write comes from registers. Only the valid waits for the decision, so the MSHR merge
   decodes its entry early.
 - The port grant is gated only by the fixed sources, and the RAM address is
   an AND-OR of the candidates' sets under the one-hot grant. Each tag way keeps
