@@ -7,6 +7,7 @@ module lnd_mshr_chk
     input logic                               clk,
     input logic                               rst_n,
     input logic          [      NumMshrs-1:0] entry_valid,
+    input logic          [      NumMshrs-1:0] entry_busy,
     input line_addr_t    [      NumMshrs-1:0] entry_line_addr,
     input logic          [      NumMshrs-1:0] entry_open,
     input logic          [      NumMshrs-1:0] entry_install_req,
@@ -73,13 +74,13 @@ module lnd_mshr_chk
   // Free count matches the entries
   assert property (@(posedge clk) disable iff (!rst_n)
       free_count == MshrCountWidth'(NumMshrs - $countones(
-      entry_valid
+      entry_busy
   )))
   else $error("lnd_mshr: free count out of step");
 
   // Updates go to entries in the right state
   assert property (@(posedge clk) disable iff (!rst_n)
-      (op_valid_s2 && (op_s2.op == MshrOpAlloc)) |-> !entry_valid[op_s2.idx])
+      (op_valid_s2 && (op_s2.op == MshrOpAlloc)) |-> !entry_busy[op_s2.idx])
   else $error("lnd_mshr: allocation of a live MSHR");
   assert property (@(posedge clk) disable iff (!rst_n)
       (op_valid_s2 && (op_s2.op == MshrOpMerge)) |-> entry_open[op_s2.idx])

@@ -94,6 +94,7 @@ bind lnd_mshr lnd_mshr_chk u_lnd_mshr_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .entry_valid       (entry_valid),
+    .entry_busy        (entry_busy),
     .entry_line_addr   (entry_line_addr),
     .entry_open        (entry_open),
     .entry_install_req (entry_install_req),

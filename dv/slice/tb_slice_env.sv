@@ -395,6 +395,9 @@ module tb_slice_env
   longint unsigned reads_done;
   int unsigned port_reads_done[NumPorts];
   longint unsigned writes_done;
+  longint unsigned write_replays;
+  longint unsigned failed_write_replays;
+  longint unsigned read_replays;
 
   // After a time-out the rest of a test skips its waits; the slice is reset at the end of it
   bit hung;
@@ -875,6 +878,16 @@ module tb_slice_env
     return 1'b1;
   endfunction
 
+  // Count the replay slots the pipeline takes, by the kind of target
+  always @(posedge clk) begin
+    if (dut_rst_n && u_slice.tag_mshr_replay_take_s0) begin
+      if (u_slice.mshr_tag_replay.target.write && u_slice.mshr_tag_replay.fill_err) begin
+        failed_write_replays++;
+      end else if (u_slice.mshr_tag_replay.target.write) write_replays++;
+      else if (!u_slice.mshr_tag_replay.target.prefill) read_replays++;
+    end
+  end
+
   always @(posedge clk) begin
     cycle++;
     if (!dut_rst_n) begin
@@ -1210,6 +1223,9 @@ module tb_slice_env
     $display(
         "%s: %0d reads and %0d writes answered, %0d read checks over %0d bytes, %0d bytes with SLVERR",
         name, reads_done, writes_done, model.checks, model.bytes_checked, model.bytes_skipped);
+    $display(
+        "%s: %0d replays of read targets, %0d of write targets after an install, %0d after a failed fill",
+        name, read_replays, write_replays, failed_write_replays);
     finished = 1'b1;
   end
 

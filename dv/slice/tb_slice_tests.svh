@@ -1631,6 +1631,7 @@ task automatic test_wake_window_sweep();
 endtask
 
 `include "tb_slice_maint_tests.svh"
+`include "tb_slice_ack_tests.svh"
 
 // Run every test, or only those named by +test=NAME
 function automatic bit selected(string test);
@@ -1679,5 +1680,8 @@ task automatic run_tests();
   if (selected("hits_under_walk")) test_hits_under_walk();
   if (selected("walk_under_writebacks")) test_walk_under_writebacks();
   if (selected("replay_under_hits")) test_replay_under_hits();
+  if (selected("merged_write_acks")) test_merged_write_acks();
+  if (selected("install_edge_acks")) test_install_edge_acks();
+  if (selected("failed_fill_acks")) test_failed_fill_acks();
 endtask
 

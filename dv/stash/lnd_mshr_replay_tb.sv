@@ -40,6 +40,10 @@ module lnd_mshr_replay_tb;
   logic                               wake;
   logic          [      NumPorts-1:0] credit_ok;
   logic          [      NumPorts-1:0] credit_next;
+  logic                               ack_valid;
+  mshr_ack_t                          ack;
+  logic                               ack_take;
+  logic          [      NumPorts-1:0] ack_wait;
   logic                               pin_valid;
   evict_idx_t                         pin_idx;
   logic                               copy_req_valid;
@@ -64,8 +68,16 @@ module lnd_mshr_replay_tb;
     ModelFetch,
     ModelReady,
     ModelInstall,
-    ModelReplay
+    ModelReplay,
+    ModelAck
   } model_phase_e;
+
+  // A target waits for a slot, or is a write acknowledgement owed or already sent
+  typedef enum int {
+    TargetLive,
+    TargetOwed,
+    TargetSent
+  } target_state_e;
 
   typedef struct {
     model_phase_e phase;
@@ -79,6 +91,7 @@ module lnd_mshr_replay_tb;
 
   model_t model[NumMshrs];
   mshr_target_t targets[NumMshrs][$];
+  target_state_e states[NumMshrs][$];
 
   // Pipeline slots between S0 and S2
   typedef enum int {
@@ -116,6 +129,7 @@ module lnd_mshr_replay_tb;
   int replay_percent;
   int request_percent;
   int ar_percent;
+  int ack_percent;
   int fill_latency_min;
   int fill_latency_max;
   int fill_err_percent;
@@ -131,7 +145,9 @@ module lnd_mshr_replay_tb;
   int replays_taken;
   int read_replays;
   int write_replays;
-  int merged_writes;
+  int failed_write_replays;
+  int installed_writes;
+  int acks_taken;
   int installs_taken;
   int allocs;
   int merges;
@@ -162,6 +178,11 @@ module lnd_mshr_replay_tb;
       .tag_mshr_replay_take_s0 (replay_take),
       .tag_mshr_wake           (wake),
       .tag_mshr_credit_ok      (credit_ok),
+      .mshr_tag_credit_wait    (),
+      .mshr_tag_ack_valid      (ack_valid),
+      .mshr_tag_ack            (ack),
+      .tag_mshr_ack_take       (ack_take),
+      .mshr_tag_ack_wait       (ack_wait),
       .mshr_evict_pin_valid    (pin_valid),
       .mshr_evict_pin_idx      (pin_idx),
       .mshr_evict_copy_valid   (copy_req_valid),
@@ -247,6 +268,7 @@ module lnd_mshr_replay_tb;
       model[i].phase = ModelFree;
       model[i].in_flight = 1'b0;
       targets[i].delete();
+      states[i].delete();
     end
     slot_s1.kind = SlotNone;
     slot_s2.kind = SlotNone;
@@ -260,6 +282,7 @@ module lnd_mshr_replay_tb;
     replay_percent      = replay_take;
     request_percent     = request;
     ar_percent          = ar;
+    ack_percent         = 100 - credit_flip;
     fill_latency_min    = lat_min;
     fill_latency_max    = lat_max;
     fill_err_percent    = fill_err;
@@ -347,8 +370,11 @@ module lnd_mshr_replay_tb;
   task automatic drive_pipeline();
     slot_t slot_s0;
     install_take = 1'b0;
-    replay_take  = 1'b0;
+    replay_take = 1'b0;
     slot_s0.kind = SlotNone;
+
+    // An acknowledgement leaves unless S6 uses its port
+    ack_take = ack_valid && percent(ack_percent);
 
     // S0: install, replay, then a request. Like the pipeline, a read is never taken without
     // response credit.
@@ -407,7 +433,7 @@ module lnd_mshr_replay_tb;
         mshr_target_t head;
         head = targets[slot_s2.idx][0];
         op_valid_s2 = 1'b1;
-        op_s2.op = (head.write || head.prefill) ? MshrOpInstallAck : MshrOpInstalled;
+        op_s2.op = head.prefill ? MshrOpInstallAck : MshrOpInstalled;
         op_s2.idx = mshr_idx_t'(slot_s2.idx);
       end
       SlotReplay: begin
@@ -439,10 +465,14 @@ module lnd_mshr_replay_tb;
       idx = int'(replay.idx);
       check(model[idx].phase == ModelReplay && !model[idx].in_flight, $sformatf(
             "replay offered for MSHR %0d, not replaying in the model", idx));
-      check(targets[idx].size() != 0 && replay.target == targets[idx][0], $sformatf(
-            "replay of MSHR %0d is not its oldest target", idx));
-      check(replay.last == (targets[idx].size() == 1), $sformatf(
+      check(
+          targets[idx].size() != 0 && replay.target == targets[idx][0] &&
+                states[idx][0] == TargetLive,
+          $sformatf("replay of MSHR %0d is not its oldest target", idx));
+      check(replay.last == (count_state(idx, TargetLive) == 1), $sformatf(
             "replay of MSHR %0d marks its last target wrongly", idx));
+      check(!replay.target.write || model[idx].fill_err, $sformatf(
+            "write target of MSHR %0d replayed after an install", idx));
       check(replay.fill_err == model[idx].fill_err && replay.allocating == model[idx].allocating,
             $sformatf("replay of MSHR %0d carries the wrong fill state", idx));
       check(replay.line_addr == model[idx].line, $sformatf(
@@ -451,10 +481,21 @@ module lnd_mshr_replay_tb;
             "read replay offered for port %0d without credit", replay.target.port));
     end
 
+    // An acknowledgement offered is owed by its MSHR
+    if (ack_valid) begin
+      check(find_owed(int'(ack.idx)) >= 0, $sformatf(
+            "acknowledgement of port %0d tag %0h offered, not owed by MSHR %0d",
+            ack.port,
+            ack.tag,
+            ack.idx
+            ));
+    end
+
     // An MSHR whose oldest target can be served is offered within a cycle or two
     waiting = 1'b0;
     for (int i = 0; i < NumMshrs; i++) begin
-      if (model[i].phase == ModelReplay && !model[i].in_flight && targets[i].size() != 0) begin
+      if (model[i].phase == ModelReplay && !model[i].in_flight && targets[i].size() != 0 &&
+          states[i][0] == TargetLive) begin
         waiting |= servable(targets[i][0]);
       end
     end
@@ -475,22 +516,68 @@ module lnd_mshr_replay_tb;
     return count;
   endfunction
 
+  function automatic int count_state(int idx, target_state_e state);
+    int count;
+    count = 0;
+    foreach (states[idx][index]) count += int'(states[idx][index] == state);
+    return count;
+  endfunction
+
+  // The owed acknowledgement that the offer names
+  function automatic int find_owed(int idx);
+    foreach (targets[idx][index]) begin
+      if (states[idx][index] == TargetOwed && targets[idx][index].port == ack.port &&
+          targets[idx][index].tag == ack.tag) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Leave Replay or Ack once no target needs a slot and no acknowledgement is owed
+  function automatic void settle(int idx);
+    if (model[idx].phase inside {ModelReplay, ModelAck} && count_state(idx, TargetLive) == 0) begin
+      model[idx].phase = (count_state(idx, TargetOwed) == 0) ? ModelFree : ModelAck;
+    end
+  endfunction
+
   // Apply the cycle's events to the model, as the clock edge does
   task automatic update_models();
     int idx;
+
+    // A sent acknowledgement at the head leaves the list, one per cycle
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (states[i].size() != 0 && states[i][0] == TargetSent) begin
+        void'(targets[i].pop_front());
+        void'(states[i].pop_front());
+      end
+    end
+
+    // Acknowledgement sent
+    if (ack_take) begin
+      int index;
+      idx   = int'(ack.idx);
+      index = find_owed(idx);
+      if (index >= 0) begin
+        states[idx][index] = TargetSent;
+      end
+      acks_taken++;
+      settle(idx);
+    end
 
     // Takes at S0
     if (install_take) begin
       model[int'(install.idx)].phase = ModelInstall;
       installs_taken++;
-      merged_writes += count_writes(int'(install.idx), 1);
+      installed_writes += count_writes(int'(install.idx), 0);
     end
     if (replay_take) begin
       model[int'(replay.idx)].in_flight = 1'b1;
       replays_taken++;
       port_replayed[replay.target.port] |= !replay.target.write && !replay.target.prefill;
       read_replays += int'(!replay.target.write && !replay.target.prefill);
-      write_replays += int'(replay.target.write);
+      write_replays += int'(replay.target.write && !replay.fill_err);
+      failed_write_replays += int'(replay.target.write && replay.fill_err);
     end
 
     // Updates at S2
@@ -507,25 +594,34 @@ module lnd_mshr_replay_tb;
           model[idx].beats = 0;
           model[idx].ar_sent = 1'b0;
           targets[idx].delete();
+          states[idx].delete();
           targets[idx].push_back(op_s2.target);
+          states[idx].push_back(TargetLive);
           allocs++;
         end
         MshrOpMerge: begin
           targets[idx].push_back(op_s2.target);
+          states[idx].push_back(TargetLive);
           merges++;
         end
         MshrOpInstalled, MshrOpInstallAck: begin
           if (op_s2.op == MshrOpInstallAck) begin
             void'(targets[idx].pop_front());
+            void'(states[idx].pop_front());
           end
-          model[idx].phase = (targets[idx].size() == 0) ? ModelFree : ModelReplay;
+          foreach (targets[idx][index]) begin
+            if (targets[idx][index].write && states[idx][index] == TargetLive) begin
+              states[idx][index] = TargetOwed;
+            end
+          end
+          model[idx].phase = ModelReplay;
+          settle(idx);
         end
         MshrOpPop: begin
           void'(targets[idx].pop_front());
+          void'(states[idx].pop_front());
           model[idx].in_flight = 1'b0;
-          if (targets[idx].size() == 0) begin
-            model[idx].phase = ModelFree;
-          end
+          settle(idx);
         end
         default: begin
         end
@@ -563,7 +659,7 @@ module lnd_mshr_replay_tb;
     end
   endtask
 
-  // Write targets behind the head of an MSHR, each acknowledged by a replay slot of its own
+  // Write targets of an MSHR from a position on
   function automatic int count_writes(int idx, int skip);
     int count;
     count = 0;
@@ -623,13 +719,15 @@ module lnd_mshr_replay_tb;
   task automatic test_blocked_port();
     int blocked;
     int write_replays_before;
-    int merged_before;
+    int installed_before;
+    int acks_before;
     $display("mshr: port 0 without response credit");
     set_traffic(100, 100, 100, 100, 150, 200, 0, 0);
     credit_next = 4'b1110;
     port_replayed = '0;
     write_replays_before = write_replays;
-    merged_before = merged_writes;
+    installed_before = installed_writes;
+    acks_before = acks_taken;
     for (int index = 0; index < 6; index++) begin
       add_alloc(next_line, 1'b1, read_target(0));
       add_merge(next_line, index % 2 ? read_target(0) : write_target(3));
@@ -666,6 +764,7 @@ module lnd_mshr_replay_tb;
       if (model[i].phase != ModelFree) begin
         mshr_target_t head;
         head = targets[i][0];
+        check(states[i][0] == TargetLive, $sformatf("MSHR %0d held by an acknowledgement", i));
         blocked++;
         check(model[i].phase == ModelReplay && !head.write && !head.prefill && head.port == '0,
               $sformatf("MSHR %0d held without a port 0 read", i));
@@ -678,10 +777,13 @@ module lnd_mshr_replay_tb;
 
     credit_next = '1;
     drain("blocked port");
-    $display("mshr: %0d write targets merged behind the head took %0d replay slots",
-             merged_writes - merged_before, write_replays - write_replays_before);
-    check(write_replays - write_replays_before == merged_writes - merged_before,
-          "merged write targets did not take one replay slot each");
+    $display("mshr: %0d write targets installed, %0d acknowledged, %0d replayed",
+             installed_writes - installed_before, acks_taken - acks_before,
+             write_replays - write_replays_before);
+    check(installed_writes - installed_before == 18, "write targets not all installed");
+    check(acks_taken - acks_before == installed_writes - installed_before,
+          "installed write targets not acknowledged once each");
+    check(write_replays == write_replays_before, "installed write targets took replay slots");
   endtask
 
   // An offer whose port loses its credit makes way for another one
@@ -765,7 +867,10 @@ module lnd_mshr_replay_tb;
     replays_taken = 0;
     read_replays = 0;
     write_replays = 0;
-    merged_writes = 0;
+    failed_write_replays = 0;
+    installed_writes = 0;
+    acks_taken = 0;
+    ack_take = 1'b0;
     installs_taken = 0;
     allocs = 0;
     merges = 0;
@@ -806,13 +911,17 @@ module lnd_mshr_replay_tb;
     test_blocked_port();
     test_random(RandomCycles);
 
-    check(allocs > 2000 && merges > 500 && read_replays > 1000 && write_replays > 100,
-          "too little traffic");
+    check(
+        allocs > 2000 && merges > 500 && read_replays > 1000 && acks_taken > 100 &&
+              failed_write_replays > 10,
+        "too little traffic");
+    check(write_replays == 0, "write targets replayed after an install");
+    check(acks_taken == installed_writes, "installed write targets not acknowledged once each");
     $display(
-        "mshr: %0d allocations, %0d merges, %0d replays (%0d reads, %0d writes), longest wait %0d cycles",
-        allocs, merges, replays_taken, read_replays, write_replays, max_gap);
-    $display("mshr: %0d write targets merged behind the head, %0d write replays", merged_writes,
-             write_replays);
+        "mshr: %0d allocations, %0d merges, %0d replays (%0d reads, %0d writes of failed fills), longest wait %0d cycles",
+        allocs, merges, replays_taken, read_replays, failed_write_replays, max_gap);
+    $display("mshr: %0d write targets installed and acknowledged without a replay slot",
+             acks_taken);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "mshr: FAIL");

@@ -34,6 +34,11 @@ module lnd_mshr
     input  logic                               tag_mshr_wake,
     input  logic          [      NumPorts-1:0] tag_mshr_credit_ok,
     output logic          [      NumPorts-1:0] mshr_tag_credit_wait,
+    // write acknowledgements after an install
+    output logic                               mshr_tag_ack_valid,
+    output mshr_ack_t                          mshr_tag_ack,
+    input  logic                               tag_mshr_ack_take,
+    output logic          [      NumPorts-1:0] mshr_tag_ack_wait,
     // forwarding copy from the eviction buffer
     output logic                               mshr_evict_pin_valid,
     output evict_idx_t                         mshr_evict_pin_idx,
@@ -56,8 +61,15 @@ module lnd_mshr
 );
 
   typedef logic [NumPorts-1:0] port_mask_t;
+  typedef logic [TargetIdxWidth-1:0] target_idx_t;
 
   logic          [      NumMshrs-1:0] entry_valid;
+  logic          [      NumMshrs-1:0] entry_busy;
+  logic          [      NumMshrs-1:0] entry_op_frees;
+  logic          [      NumMshrs-1:0] entry_ack_req;
+  target_idx_t   [      NumMshrs-1:0] entry_ack_slot;
+  mshr_target_t  [      NumMshrs-1:0] entry_ack_target;
+  logic          [      NumMshrs-1:0] entry_ack_frees;
   line_addr_t    [      NumMshrs-1:0] entry_line_addr;
   way_idx_t      [      NumMshrs-1:0] entry_way;
   part_id_t      [      NumMshrs-1:0] entry_part;
@@ -91,6 +103,17 @@ module lnd_mshr
   logic          [MshrCountWidth-1:0] free_count_q;
   logic                               alloc_s2;
   logic                               retire_s2;
+  logic                               retire_ack;
+  logic          [MshrCountWidth-1:0] free_base;
+
+  logic                               ack_valid_q;
+  mshr_ack_t                          ack_q;
+  logic          [      NumMshrs-1:0] ack_offer_q;
+  logic          [      NumMshrs-1:0] ack_req;
+  logic          [      NumMshrs-1:0] ack_gnt;
+  logic          [      NumMshrs-1:0] ack_take_sel;
+  mshr_ack_t                          ack_next;
+  logic          [      NumPorts-1:0] ack_wait_q;
 
   logic                               install_valid_q;
   mshr_install_t                      install_q;
@@ -148,6 +171,7 @@ module lnd_mshr
       copy_grant_sel[i] = copy_gnt[i];
       r_sel[i] = evict_mshr_r_valid && (evict_mshr_r_id == mshr_idx_t'(i));
       copy_sel[i] = evict_mshr_copy_valid && (evict_mshr_copy_mshr == mshr_idx_t'(i));
+      ack_take_sel[i] = tag_mshr_ack_take && ack_offer_q[i];
     end
   end
 
@@ -163,6 +187,8 @@ module lnd_mshr
         .tag_entry_install_take_s0(install_take_sel[i]),
         .tag_entry_replay_take_s0 (replay_take_sel[i]),
         .tag_entry_wake           (tag_mshr_wake),
+        .mshr_entry_ack_take      (ack_take_sel[i]),
+        .mshr_entry_ack_slot      (ack_q.slot),
         .mshr_entry_ar_grant      (ar_grant_sel[i]),
         .mshr_entry_copy_grant    (copy_grant_sel[i]),
         .evict_entry_r_valid      (r_sel[i]),
@@ -172,6 +198,7 @@ module lnd_mshr
         .evict_entry_copy_valid   (copy_sel[i]),
         .evict_entry_copy_data    (evict_mshr_copy_data),
         .entry_mshr_valid         (entry_valid[i]),
+        .entry_mshr_busy          (entry_busy[i]),
         .entry_mshr_line_addr     (entry_line_addr[i]),
         .entry_mshr_way           (entry_way[i]),
         .entry_mshr_part          (entry_part[i]),
@@ -187,6 +214,11 @@ module lnd_mshr
         .entry_mshr_head          (entry_head[i]),
         .entry_mshr_head_credit   (entry_head_credit[i]),
         .entry_mshr_last          (entry_last[i]),
+        .entry_mshr_op_frees      (entry_op_frees[i]),
+        .entry_mshr_ack_req       (entry_ack_req[i]),
+        .entry_mshr_ack_slot      (entry_ack_slot[i]),
+        .entry_mshr_ack_target    (entry_ack_target[i]),
+        .entry_mshr_ack_frees     (entry_ack_frees[i]),
         .entry_mshr_data          (entry_data[i]),
         .entry_mshr_dirty         (entry_dirty[i])
     );
@@ -209,23 +241,30 @@ module lnd_mshr
   always_comb begin
     mshr_tag_free_idx = '0;
     for (int i = NumMshrs - 1; i >= 0; i--) begin
-      if (!entry_valid[i]) begin
+      if (!entry_busy[i]) begin
         mshr_tag_free_idx = mshr_idx_t'(i);
       end
     end
   end
 
-  // Count free entries
+  // Count free entries. An entry frees at the slot that serves its last target, or when its
+  // last acknowledgement is sent after that.
   assign alloc_s2 = tag_mshr_op_valid_s2 && (tag_mshr_op_s2.op == MshrOpAlloc);
   assign retire_s2 = tag_mshr_op_valid_s2 &&
-      ((tag_mshr_op_s2.op == MshrOpPop) || (tag_mshr_op_s2.op == MshrOpInstallAck)) &&
-      entry_last[tag_mshr_op_s2.idx];
+      (tag_mshr_op_s2.op inside {MshrOpPop, MshrOpInstalled, MshrOpInstallAck}) &&
+      entry_op_frees[tag_mshr_op_s2.idx];
+  assign retire_ack = tag_mshr_ack_take && entry_ack_frees[ack_q.idx];
+
+  // Add the acknowledgement retire first, so that the S2 decision only selects a step
+  assign free_base = free_count_q + MshrCountWidth'(retire_ack);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= MshrCountWidth'(NumMshrs);
     end else if (alloc_s2 != retire_s2) begin
-      free_count_q <= alloc_s2 ? free_count_q - 1'b1 : free_count_q + 1'b1;
+      free_count_q <= alloc_s2 ? free_base - 1'b1 : free_base + 1'b1;
+    end else begin
+      free_count_q <= free_base;
     end
   end
 
@@ -359,6 +398,60 @@ module lnd_mshr
 
   assign mshr_tag_replay_valid = replay_offer_ok;
   assign mshr_tag_replay = replay_q;
+
+  // Offer one write acknowledgement per cycle, picked a cycle ahead among the entries not on
+  // offer. An offer that cannot leave because S6 acknowledges on its port is dropped and picked
+  // again later, so it holds back no other port.
+  assign ack_req = entry_ack_req & ~ack_offer_q;
+
+  lnd_arb_rr #(
+      .NumReq(NumMshrs)
+  ) u_ack_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ack_req),
+      .advance(1'b1),
+      .gnt    (ack_gnt)
+  );
+
+  always_comb begin
+    ack_next = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (ack_gnt[i]) begin
+        ack_next.idx  = ack_next.idx | mshr_idx_t'(i);
+        ack_next.slot = ack_next.slot | entry_ack_slot[i];
+        ack_next.port = ack_next.port | entry_ack_target[i].port;
+        ack_next.tag  = ack_next.tag | entry_ack_target[i].tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_valid_q <= 1'b0;
+      ack_offer_q <= '0;
+      ack_q       <= '0;
+    end else begin
+      ack_valid_q <= |ack_req;
+      ack_offer_q <= ack_gnt;
+      ack_q       <= ack_next;
+    end
+  end
+
+  assign mshr_tag_ack_valid = ack_valid_q;
+  assign mshr_tag_ack = ack_q;
+
+  // Mark a port whose acknowledgement could not leave until one of its acknowledgements has
+  // left, so that S0 holds the port's writes and their S6 acknowledgements make room
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_wait_q <= '0;
+    end else if (ack_valid_q) begin
+      ack_wait_q[ack_q.port] <= !tag_mshr_ack_take;
+    end
+  end
+
+  assign mshr_tag_ack_wait = ack_wait_q;
 
   // Send fill reads, each held until accepted
   assign ar_load = !ar_valid_q || evict_mshr_ar_ready;

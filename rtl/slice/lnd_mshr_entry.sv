@@ -4,48 +4,57 @@ module lnd_mshr_entry
   import lnd_pkg::*;
   import lnd_slice_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // update from S2
-    input  logic                         tag_entry_op_valid_s2,
+    input  logic                              tag_entry_op_valid_s2,
     // The index has already selected this entry
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mshr_op_t                     tag_entry_op_s2,
+    input  mshr_op_t                          tag_entry_op_s2,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  line_data_t                   tag_entry_wdata_s2,
-    input  line_strb_t                   tag_entry_wstrb_s2,
+    input  line_data_t                        tag_entry_wdata_s2,
+    input  line_strb_t                        tag_entry_wstrb_s2,
     // slot grants at S0
-    input  logic                         tag_entry_install_take_s0,
-    input  logic                         tag_entry_replay_take_s0,
-    input  logic                         tag_entry_wake,
+    input  logic                              tag_entry_install_take_s0,
+    input  logic                              tag_entry_replay_take_s0,
+    input  logic                              tag_entry_wake,
+    // acknowledgement of a write target sent
+    input  logic                              mshr_entry_ack_take,
+    input  logic         [TargetIdxWidth-1:0] mshr_entry_ack_slot,
     // memory side
-    input  logic                         mshr_entry_ar_grant,
-    input  logic                         mshr_entry_copy_grant,
-    input  logic                         evict_entry_r_valid,
-    input  logic                         evict_entry_r_beat,
-    input  logic         [DataWidth-1:0] evict_entry_r_data,
-    input  logic                         evict_entry_r_err,
-    input  logic                         evict_entry_copy_valid,
-    input  line_data_t                   evict_entry_copy_data,
+    input  logic                              mshr_entry_ar_grant,
+    input  logic                              mshr_entry_copy_grant,
+    input  logic                              evict_entry_r_valid,
+    input  logic                              evict_entry_r_beat,
+    input  logic         [     DataWidth-1:0] evict_entry_r_data,
+    input  logic                              evict_entry_r_err,
+    input  logic                              evict_entry_copy_valid,
+    input  line_data_t                        evict_entry_copy_data,
     // state
-    output logic                         entry_mshr_valid,
-    output line_addr_t                   entry_mshr_line_addr,
-    output way_idx_t                     entry_mshr_way,
-    output part_id_t                     entry_mshr_part,
-    output logic                         entry_mshr_allocating,
-    output logic                         entry_mshr_fill_err,
-    output logic                         entry_mshr_open,
-    output logic                         entry_mshr_full,
-    output logic                         entry_mshr_install_req,
-    output logic                         entry_mshr_replay_req,
-    output logic                         entry_mshr_ar_req,
-    output logic                         entry_mshr_copy_req,
-    output evict_idx_t                   entry_mshr_evict_idx,
-    output mshr_target_t                 entry_mshr_head,
-    output logic         [ NumPorts-1:0] entry_mshr_head_credit,
-    output logic                         entry_mshr_last,
-    output line_data_t                   entry_mshr_data,
-    output logic                         entry_mshr_dirty
+    output logic                              entry_mshr_valid,
+    output logic                              entry_mshr_busy,
+    output line_addr_t                        entry_mshr_line_addr,
+    output way_idx_t                          entry_mshr_way,
+    output part_id_t                          entry_mshr_part,
+    output logic                              entry_mshr_allocating,
+    output logic                              entry_mshr_fill_err,
+    output logic                              entry_mshr_open,
+    output logic                              entry_mshr_full,
+    output logic                              entry_mshr_install_req,
+    output logic                              entry_mshr_replay_req,
+    output logic                              entry_mshr_ar_req,
+    output logic                              entry_mshr_copy_req,
+    output evict_idx_t                        entry_mshr_evict_idx,
+    output mshr_target_t                      entry_mshr_head,
+    output logic         [      NumPorts-1:0] entry_mshr_head_credit,
+    output logic                              entry_mshr_last,
+    output logic                              entry_mshr_op_frees,
+    output logic                              entry_mshr_ack_req,
+    output logic         [TargetIdxWidth-1:0] entry_mshr_ack_slot,
+    output mshr_target_t                      entry_mshr_ack_target,
+    output logic                              entry_mshr_ack_frees,
+    output line_data_t                        entry_mshr_data,
+    output logic                              entry_mshr_dirty
 );
 
   typedef logic [TargetIdxWidth-1:0] target_idx_t;
@@ -89,6 +98,27 @@ module lnd_mshr_entry
   logic                             head_credit_en;
   logic                             push_target;
   logic                             pop_target;
+  logic                             pop_sent;
+  logic          [  MaxTargets-1:0] in_list;
+  logic          [  MaxTargets-1:0] hand_over;
+  logic          [  MaxTargets-1:0] ack_pend_q;
+  logic          [  MaxTargets-1:0] ack_pend_d;
+  logic          [  MaxTargets-1:0] ack_sent_q;
+  logic          [  MaxTargets-1:0] ack_sent_d;
+  logic          [  MaxTargets-1:0] ack_left;
+  logic                             ack_req_q;
+  target_idx_t                      ack_slot_q;
+  target_idx_t                      ack_slot_d;
+  mshr_target_t                     ack_target_q;
+  target_count_t                    reads_q;
+  target_count_t                    writes_q;
+  target_count_t                    acks_q;
+  target_count_t                    acks_d;
+  logic                             acks_done_install;
+  logic                             acks_done_pop;
+  logic                             head_live;
+  logic                             slot_last;
+  logic                             install_last;
 
   logic                             op_alloc;
   logic                             op_merge;
@@ -151,14 +181,31 @@ module lnd_mshr_entry
   assign fill_err_d = op_rearm ? 1'b0 : (fill_err_q || fill_err_now);
   assign fill_en = op_alloc || op_rearm || fill_copy || fill_beat;
 
+  // Count the targets that still need a slot, and the acknowledgements handed over at the
+  // install and not yet sent. The install needs a slot for no target but a head prefill.
+  assign slot_last = (reads_q + writes_q) == target_count_t'(1);
+  assign install_last = reads_q == target_count_t'(entry_mshr_head.prefill);
+  assign acks_d = acks_q + (op_installed ? writes_q : '0) - target_count_t'(mshr_entry_ack_take);
+
+  // Work out from registers whether no acknowledgement is left after an install or a pop, so
+  // that the S2 update only selects
+  assign acks_done_install = (acks_q + writes_q) == target_count_t'(mshr_entry_ack_take);
+  assign acks_done_pop = acks_q == target_count_t'(mshr_entry_ack_take);
+
   // Advance the phase
   always_comb begin
     phase_d = phase_q;
     if (op_alloc || op_rearm) begin
       phase_d = fetch_phase;
     end else if (op_installed) begin
-      phase_d = (op_install_ack && (count_q == target_count_t'(1))) ? MshrFree : MshrReplay;
-    end else if (op_pop && (count_q == target_count_t'(1))) begin
+      if (!install_last) begin
+        phase_d = MshrReplay;
+      end else begin
+        phase_d = acks_done_install ? MshrFree : MshrAck;
+      end
+    end else if (op_pop && slot_last) begin
+      phase_d = acks_done_pop ? MshrFree : MshrAck;
+    end else if ((phase_q == MshrAck) && acks_done_pop) begin
       phase_d = MshrFree;
     end else if (tag_entry_install_take_s0) begin
       phase_d = MshrInstall;
@@ -248,10 +295,12 @@ module lnd_mshr_entry
     end
   end
 
-  // Queue the targets
+  // Queue the targets. A write target sent out of order leaves the list when it reaches the
+  // head, one per cycle, while no slot pops the head.
   assign tail = head_q + target_idx_t'(count_q);
   assign push_target = op_alloc || op_merge;
-  assign pop_target = op_pop || op_install_ack;
+  assign pop_sent = (count_q != '0) && ack_sent_q[head_q] && !op_pop && !op_install_ack;
+  assign pop_target = op_pop || op_install_ack || pop_sent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,6 +314,92 @@ module lnd_mshr_entry
         head_q  <= pop_target ? head_q + 1'b1 : head_q;
         count_q <= count_q + target_count_t'(push_target) - target_count_t'(pop_target);
       end
+    end
+  end
+
+  // Count reads and prefills, write targets not yet handed over, and acknowledgements owed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q  <= '0;
+      writes_q <= '0;
+      acks_q   <= '0;
+    end else begin
+      acks_q <= acks_d;
+      if (op_alloc) begin
+        reads_q  <= target_count_t'(!tag_entry_op_s2.target.write);
+        writes_q <= target_count_t'(tag_entry_op_s2.target.write);
+      end else if (op_merge) begin
+        reads_q  <= reads_q + target_count_t'(!tag_entry_op_s2.target.write);
+        writes_q <= writes_q + target_count_t'(tag_entry_op_s2.target.write);
+      end else if (op_installed) begin
+        reads_q  <= reads_q - target_count_t'(op_install_ack);
+        writes_q <= '0;
+      end else if (op_pop) begin
+        reads_q  <= reads_q - target_count_t'(!entry_mshr_head.write);
+        writes_q <= writes_q - target_count_t'(entry_mshr_head.write);
+      end
+    end
+  end
+
+  // Hand every write target in the list to the acknowledgement queue at the install
+  always_comb begin
+    for (int slot = 0; slot < MaxTargets; slot++) begin
+      target_idx_t offset;
+      offset = target_idx_t'(slot) - head_q;
+      in_list[slot] = {1'b0, offset} < count_q;
+      hand_over[slot] = in_list[slot] && targets_q[slot].write && !ack_pend_q[slot] &&
+          !ack_sent_q[slot];
+    end
+  end
+
+  always_comb begin
+    ack_left = ack_pend_q;
+    if (mshr_entry_ack_take) begin
+      ack_left[mshr_entry_ack_slot] = 1'b0;
+    end
+    ack_pend_d = ack_left | (op_installed ? hand_over : '0);
+    ack_sent_d = ack_sent_q;
+    if (mshr_entry_ack_take) begin
+      ack_sent_d[mshr_entry_ack_slot] = 1'b1;
+    end
+    if (pop_sent) begin
+      ack_sent_d[head_q] = 1'b0;
+    end
+    if (op_alloc) begin
+      ack_pend_d = '0;
+      ack_sent_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_pend_q <= '0;
+      ack_sent_q <= '0;
+    end else begin
+      ack_pend_q <= ack_pend_d;
+      ack_sent_q <= ack_sent_d;
+    end
+  end
+
+  // Offer the lowest acknowledgement owed, chosen from registers a cycle ahead
+  always_comb begin
+    ack_slot_d = '0;
+    for (int slot = MaxTargets - 1; slot >= 0; slot--) begin
+      if (ack_left[slot]) begin
+        ack_slot_d = target_idx_t'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_req_q    <= 1'b0;
+      ack_slot_q   <= '0;
+      ack_target_q <= '0;
+    end else begin
+      ack_req_q    <= |ack_left;
+      ack_slot_q   <= ack_slot_d;
+      ack_target_q <= targets_q[ack_slot_d];
     end
   end
 
@@ -328,7 +463,9 @@ module lnd_mshr_entry
   end
 
   // Drive the outputs
-  assign entry_mshr_valid = (phase_q != MshrFree);
+  assign head_live = !ack_pend_q[head_q] && !ack_sent_q[head_q];
+  assign entry_mshr_valid = !(phase_q inside {MshrFree, MshrAck});
+  assign entry_mshr_busy = (phase_q != MshrFree);
   assign entry_mshr_line_addr = line_addr_q;
   assign entry_mshr_way = way_q;
   assign entry_mshr_part = part_q;
@@ -338,13 +475,19 @@ module lnd_mshr_entry
                                                                MshrCopyWait, MshrReady});
   assign entry_mshr_full = (count_q == target_count_t'(MaxTargets));
   assign entry_mshr_install_req = (phase_q == MshrReady);
-  assign entry_mshr_replay_req = (phase_q == MshrReplay) && !busy_q && !wait_q;
+  assign entry_mshr_replay_req = (phase_q == MshrReplay) && !busy_q && !wait_q && head_live;
   assign entry_mshr_ar_req = (phase_q == MshrFetchAr);
   assign entry_mshr_copy_req = (phase_q == MshrCopyReq);
   assign entry_mshr_evict_idx = evict_idx_q;
   assign entry_mshr_head = targets_q[head_q];
   assign entry_mshr_head_credit = head_credit_q;
-  assign entry_mshr_last = (count_q == target_count_t'(1));
+  assign entry_mshr_last = (phase_q == MshrReplay) ? slot_last : install_last;
+  assign entry_mshr_op_frees = (phase_q == MshrReplay) ? (slot_last && acks_done_pop) :
+      (install_last && acks_done_install);
+  assign entry_mshr_ack_req = ack_req_q;
+  assign entry_mshr_ack_slot = ack_slot_q;
+  assign entry_mshr_ack_target = ack_target_q;
+  assign entry_mshr_ack_frees = (phase_q == MshrAck) && (acks_q == target_count_t'(1));
   assign entry_mshr_data = data_q;
   assign entry_mshr_dirty = |mask_q;
 

@@ -118,6 +118,10 @@ module lnd_slice
   // Replay credit
   logic [NumPorts-1:0] tag_mshr_credit_ok;
   logic [NumPorts-1:0] mshr_tag_credit_wait;
+  logic mshr_tag_ack_valid;
+  mshr_ack_t mshr_tag_ack;
+  logic tag_mshr_ack_take;
+  logic [NumPorts-1:0] mshr_tag_ack_wait;
 
   // Maintenance walker
   logic walk_tag_valid;
@@ -211,6 +215,10 @@ module lnd_slice
       .tag_ctrl_ecc_corr_valid(slice_ctrl_ecc_corr_valid),
       .tag_mshr_credit_ok(tag_mshr_credit_ok),
       .mshr_tag_credit_wait(mshr_tag_credit_wait),
+      .mshr_tag_ack_valid(mshr_tag_ack_valid),
+      .mshr_tag_ack(mshr_tag_ack),
+      .tag_mshr_ack_take(tag_mshr_ack_take),
+      .mshr_tag_ack_wait(mshr_tag_ack_wait),
       .tag_mshr_lookup_addr_s1(tag_mshr_lookup_addr_s1),
       .mshr_tag_match_s1(mshr_tag_match_s1),
       .mshr_tag_open(mshr_tag_open),
@@ -279,6 +287,10 @@ module lnd_slice
       .tag_mshr_wake(tag_mshr_wake),
       .tag_mshr_credit_ok(tag_mshr_credit_ok),
       .mshr_tag_credit_wait(mshr_tag_credit_wait),
+      .mshr_tag_ack_valid(mshr_tag_ack_valid),
+      .mshr_tag_ack(mshr_tag_ack),
+      .tag_mshr_ack_take(tag_mshr_ack_take),
+      .mshr_tag_ack_wait(mshr_tag_ack_wait),
       .mshr_evict_pin_valid(mshr_evict_pin_valid),
       .mshr_evict_pin_idx(mshr_evict_pin_idx),
       .mshr_evict_copy_valid(mshr_evict_copy_valid),

@@ -120,6 +120,14 @@ package lnd_slice_pkg;
     part_id_t   part;
   } mshr_install_t;
 
+  // Write acknowledgement offered by an MSHR after its install
+  typedef struct packed {
+    mshr_idx_t                 idx;
+    logic [TargetIdxWidth-1:0] slot;
+    port_idx_t                 port;
+    req_tag_t                  tag;
+  } mshr_ack_t;
+
   // Replay request of an MSHR's oldest target
   typedef struct packed {
     mshr_idx_t    idx;
@@ -190,15 +198,16 @@ package lnd_slice_pkg;
     ecc_kind_e  ecc_kind;
   } data_op_t;
 
-  typedef enum logic [2:0] {
-    MshrFree     = 3'd0,
-    MshrFetchAr  = 3'd1,
-    MshrFetchR   = 3'd2,
-    MshrCopyReq  = 3'd3,
-    MshrCopyWait = 3'd4,
-    MshrReady    = 3'd5,
-    MshrInstall  = 3'd6,
-    MshrReplay   = 3'd7
+  typedef enum logic [3:0] {
+    MshrFree     = 4'd0,
+    MshrFetchAr  = 4'd1,
+    MshrFetchR   = 4'd2,
+    MshrCopyReq  = 4'd3,
+    MshrCopyWait = 4'd4,
+    MshrReady    = 4'd5,
+    MshrInstall  = 4'd6,
+    MshrReplay   = 4'd7,
+    MshrAck      = 4'd8
   } mshr_phase_e;
 
   // Bank of a set

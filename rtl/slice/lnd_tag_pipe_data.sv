@@ -22,6 +22,13 @@ module lnd_tag_pipe_data
     output rsp_beat_t  [NumPorts-1:0] slice_xbar_rsp_beat,
     output logic       [NumPorts-1:0] slice_xbar_wack_valid,
     output wack_t      [NumPorts-1:0] slice_xbar_wack,
+    // write acknowledgements from the MSHRs
+    input  logic                      mshr_data_ack_valid,
+    // The entry and target fields are for the MSHRs only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mshr_ack_t                 mshr_data_ack,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      data_mshr_ack_take,
     // eviction buffer
     output logic                      tag_evict_data_valid_s6,
     output evict_idx_t                tag_evict_data_idx_s6,
@@ -266,8 +273,18 @@ module lnd_tag_pipe_data
       end
       slice_xbar_wack_valid[port] = wack_valid_s6_q && (wack_port_s6_q == port_idx_t'(port));
       slice_xbar_wack[port] = wack_s6_q;
+      if (!slice_xbar_wack_valid[port] && mshr_data_ack_valid &&
+          (mshr_data_ack.port == port_idx_t'(port))) begin
+        slice_xbar_wack_valid[port] = 1'b1;
+        slice_xbar_wack[port].tag = mshr_data_ack.tag;
+        slice_xbar_wack[port].slverr = 1'b0;
+      end
     end
   end
+
+  // Send an MSHR acknowledgement unless S6 acknowledges on its port
+  assign data_mshr_ack_take = mshr_data_ack_valid &&
+      !(wack_valid_s6_q && (wack_port_s6_q == mshr_data_ack.port));
 
   // Report data errors
   assign tag_ctrl_ecc_err_valid = ecc_err_valid_s6_q;

@@ -22,7 +22,7 @@ module lnd_tag_pipe_decide
     input logic victim_dirty_s1,
     input logic allocating_s1,
     input logic full_line_s1,
-    input logic mshr_head_ack_s1,
+    input logic mshr_head_prefill_s1,
     // slot in S2 and its lookups
     input logic is_port_s2,
     input logic is_replay_s2,
@@ -60,7 +60,7 @@ module lnd_tag_pipe_decide
     input logic [MshrCountWidth-1:0] mshr_tag_free_count,
     input mshr_idx_t mshr_tag_free_idx,
     input logic mshr_dirty_s2,
-    // An install acknowledges only a write target, which needs no halves
+    // An install finishes only a head prefill target
     /* verilator lint_off UNUSEDSIGNAL */
     input mshr_target_t mshr_head_s2,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -165,7 +165,7 @@ module lnd_tag_pipe_decide
     plan_s1.prefill = prefill_s1;
     plan_s1.idx = slot_s1.mshr;
     if (slot_s1.kind == SlotInstall) begin
-      plan_s1.op = mshr_head_ack_s1 ? MshrOpInstallAck : MshrOpInstalled;
+      plan_s1.op = mshr_head_prefill_s1 ? MshrOpInstallAck : MshrOpInstalled;
     end else if (slot_s1.kind == SlotReplay) begin
       if (case_s1.replay_served) begin
         plan_s1.op = MshrOpPop;
@@ -312,16 +312,12 @@ module lnd_tag_pipe_decide
       data_op_s2.way = slot_s2.way;
       data_op_s2.gran = '1;
 
-      // Acknowledge a head write target, or finish a head prefill target
-      if (mshr_head_s2.write) begin
-        data_op_s2.wack = 1'b1;
-        data_op_s2.port = mshr_head_s2.port;
-        data_op_s2.tag  = mshr_head_s2.tag;
-      end
+      // Finish a head prefill target. The MSHR acknowledges its write targets
+      // itself, so the way is released here when no read is left to replay.
       if (mshr_head_s2.prefill) begin
         pf_done_s2 = 1'b1;
       end
-      if ((mshr_head_s2.write || mshr_head_s2.prefill) && mshr_last_s2) begin
+      if (mshr_last_s2) begin
         state_new_s2.reserved[slot_s2.way] = 1'b0;
       end
     end else if (is_replay_s2 && case_s2_q.replay_served) begin

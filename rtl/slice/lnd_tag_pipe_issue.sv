@@ -19,6 +19,7 @@ module lnd_tag_pipe_issue
     input  logic                                            mshr_issue_replay_valid,
     input  mshr_replay_t                                    mshr_issue_replay,
     input  logic          [  NumPorts-1:0]                  mshr_issue_credit_wait,
+    input  logic          [  NumPorts-1:0]                  mshr_issue_ack_wait,
     input  logic                                            walk_issue_valid,
     input  walk_slot_t                                      walk_issue_slot,
     input  logic                                            pf_issue_valid,
@@ -97,9 +98,12 @@ module lnd_tag_pipe_issue
 
     for (int port = 0; port < NumPorts; port++) begin
       // Hold a read back while a replay of its port waits for the credit, so
-      // that the credit the port returns collects for the replay
+      // that the credit the port returns collects for the replay. Hold a write
+      // back while an MSHR acknowledgement of its port waits, so that S6 leaves
+      // the port's acknowledge output free for it.
       src_valid_s0[SrcPort+port] = xbar_issue_req_valid[port] && flow_issue_port_ready[port] &&
-          !(mshr_issue_credit_wait[port] && !xbar_issue_req[port].hdr.write);
+          !(mshr_issue_credit_wait[port] && !xbar_issue_req[port].hdr.write) &&
+          !(mshr_issue_ack_wait[port] && xbar_issue_req[port].hdr.write);
       src_set_s0[SrcPort+port] = set_idx(xbar_issue_req[port].hdr.line_addr);
       issue_pipe_rsp_s0[SrcPort+port] = !xbar_issue_req[port].hdr.write;
       issue_pipe_port_s0[SrcPort+port] = port_idx_t'(port);

@@ -1,0 +1,242 @@
+// Slice tests of write targets acknowledged at the install
+
+// Granules written by one of up to eight writes, so the writes of a case never share a byte
+function automatic line_strb_t write_granule(int index);
+  return granule_strb(index % GranulesPerLine);
+endfunction
+
+// Several ports merge writes, and maybe reads, into one missing line. Every write is
+// acknowledged at the install without a replay slot of its own, also while a read target of
+// port 2 waits for response credit, and the read back matches the reference model.
+task automatic test_merged_write_acks();
+  localparam int Latency = 60;
+  int cases;
+  test_begin("merged_write_acks");
+  memory_fixed(Latency);
+  cases = 0;
+  for (int pattern = 0; pattern < 6; pattern++) begin
+    for (int held = 0; held < 2; held++) begin
+      line_addr_t line, filler;
+      line_data_t expected;
+      line_strb_t known;
+      int unsigned write_ids[$];
+      int unsigned read_ids[$];
+      int unsigned final_id;
+      longint unsigned start;
+      longint unsigned replays_before;
+      int writes_sent;
+      int fills;
+      line   = fresh_line(rand_set());
+      filler = fresh_line(rand_set());
+      prime(3, filler, AllWays);
+      // Leave port 2 the credit for one read only, so that its read merges and then waits
+      // for credit at the install, while its later write must still be acknowledged
+      if (held != 0) fill_response_queue(2, filler, RspQueueDepth - 2);
+      replays_before = write_replays;
+      writes_sent = 0;
+      tick();
+      start = cycle;
+
+      // Send the targets back to back, well inside the fill latency
+      case (pattern)
+        0: begin
+          for (int port = 0; port < 3; port++) begin
+            write_ids.push_back(send_write(
+                                port, line, rand_line(), write_granule(writes_sent++), AllWays));
+          end
+        end
+        1: begin
+          read_ids.push_back(send_read(3, line, BothHalves, AllWays));
+          for (int port = 0; port < 3; port++) begin
+            write_ids.push_back(send_write(
+                                port, line, rand_line(), write_granule(writes_sent++), AllWays));
+          end
+        end
+        2: begin
+          write_ids.push_back(send_write(0, line, rand_line(), write_granule(writes_sent++), AllWays
+                              ));
+          read_ids.push_back(send_read(2, line, 2'b01, AllWays));
+          write_ids.push_back(send_write(1, line, rand_line(), write_granule(writes_sent++), AllWays
+                              ));
+          read_ids.push_back(send_read(3, line, BothHalves, AllWays));
+          write_ids.push_back(send_write(3, line, rand_line(), write_granule(writes_sent++), AllWays
+                              ));
+          write_ids.push_back(send_write(2, line, rand_line(), write_granule(writes_sent++), AllWays
+                              ));
+        end
+        3: begin
+          for (int index = 0; index < 7; index++) begin
+            write_ids.push_back(
+                send_write(
+                index % NumPorts, line, rand_line(), write_granule(writes_sent++), AllWays));
+          end
+        end
+        4: begin
+          // Full-line stash write at the head, which fetches nothing, then a partial write of
+          // the same port over part of it and writes and a read of other ports
+          write_ids.push_back(send_write(0, line, rand_line(), '1, AllWays, '0, 1'b1));
+          write_ids.push_back(send_write(0, line, rand_line(), rand_partial_strb(), AllWays));
+          write_ids.push_back(send_write(1, line, rand_line(), write_granule(writes_sent++), AllWays
+                              ));
+          read_ids.push_back(send_read(2, line, BothHalves, AllWays));
+          write_ids.push_back(send_write(3, line, rand_line(), write_granule(writes_sent++), AllWays
+                              ));
+        end
+        default: begin
+          // A consume-once read between the writes drops the line with the writes before it
+          write_ids.push_back(send_write(0, line, rand_line(), write_granule(writes_sent++), AllWays
+                              ));
+          read_ids.push_back(send_read(2, line, BothHalves, AllWays, '0, 1'b1));
+          write_ids.push_back(send_write(1, line, rand_line(), write_granule(writes_sent++), AllWays
+                              ));
+          read_ids.push_back(send_read(3, line, BothHalves, AllWays));
+        end
+      endcase
+
+      // Every write is acknowledged even while port 2 takes no response
+      foreach (write_ids[index]) run_wait(write_ids[index], "merged write", 3000);
+      foreach (write_ids[index]) begin
+        expect_true(
+            is_done(write_ids[index]) && !done_error[write_ids[index]], $sformatf(
+            "pattern %0d held %0d: write %0d answered SLVERR or not at all", pattern, held, index));
+      end
+      if (held != 0) begin
+        tick(20);
+        hold_drain[2] = 1'b0;
+      end
+      foreach (read_ids[index]) run_wait(read_ids[index], "merged read");
+
+      // One fill served every target, and no write target took a replay slot. The stash write
+      // fetches nothing if it comes first, and a read replayed after the consume-once read
+      // dropped the line fetches it again.
+      fills = reads_of_line(line, start);
+      expect_true(fills == 1 || (pattern == 4 && fills == 0) || (pattern == 5 && fills == 2),
+                  $sformatf("pattern %0d held %0d: %0d fill reads of the line", pattern, held, fills
+                  ));
+      expect_true(write_replays == replays_before, $sformatf(
+                  "pattern %0d held %0d: %0d write targets replayed",
+                  pattern,
+                  held,
+                  write_replays - replays_before
+                  ));
+
+      // Read the line back and compare it with the reference model. The stash write overlaps
+      // the writes of other ports, whose order is free, and the consume-once read drops the
+      // line, so for these two the model may accept more than one value and checks the read
+      // itself.
+      final_id = send_read(1, line, BothHalves, AllWays);
+      run_wait(final_id, "read back");
+      model.settled_line(line, expected, known);
+      if (pattern < 4) begin
+        expect_true(
+            known == '1, $sformatf(
+            "pattern %0d held %0d: reference model leaves bytes %h open", pattern, held, ~known));
+        expect_data(final_id, expected, $sformatf("pattern %0d held %0d read back", pattern, held));
+      end
+      cases++;
+    end
+    $display("%s: pattern %0d done, %0d cases, %0d write replays in all", name, pattern, cases,
+             write_replays);
+  end
+  test_end();
+endtask
+
+// Writes of two more ports timed around the install of a write miss: merged just before the
+// install is offered, or refused and retried once it is. Either way no write target replays.
+task automatic test_install_edge_acks();
+  localparam int Latency = 60;
+  int cases;
+  test_begin("install_edge_acks");
+  memory_fixed(Latency);
+  cases = 0;
+  for (int offset = -6; offset <= 8; offset++) begin
+    line_addr_t line;
+    line_data_t expected;
+    line_strb_t known;
+    int unsigned ids[3];
+    int unsigned final_id;
+    longint unsigned start, fill_ar, target;
+    longint unsigned replays_before;
+    line = fresh_line(rand_set());
+    replays_before = write_replays;
+    tick();
+    start  = cycle;
+    ids[0] = send_write(0, line, rand_line(), write_granule(0), AllWays);
+    wait_event(ar_log, line, start, 500, fill_ar);
+    if (fill_ar == 0) begin
+      expect_true(1'b0, $sformatf("no fill read for a write miss to %h", line));
+      run_wait(ids[0], "first write");
+      continue;
+    end
+    target = longint'(fill_ar) + longint'(Latency) + longint'(offset);
+    if (target <= cycle + 1) target = cycle + 1;
+    until_cycle(target);
+    ids[1] = send_write(1, line, rand_line(), write_granule(1), AllWays);
+    tick();
+    ids[2] = send_write(2, line, rand_line(), write_granule(2), AllWays);
+    foreach (ids[index]) begin
+      run_wait(ids[index], "write around the install");
+      expect_true(is_done(ids[index]) && !done_error[ids[index]], $sformatf(
+                  "offset %0d: write %0d answered SLVERR or not at all", offset, index));
+    end
+    expect_true(write_replays == replays_before, $sformatf(
+                "offset %0d: %0d write targets replayed", offset, write_replays - replays_before));
+    final_id = send_read(3, line, BothHalves, AllWays);
+    run_wait(final_id, "read back");
+    model.settled_line(line, expected, known);
+    expect_true(known == '1, $sformatf("offset %0d: reference model leaves bytes open", offset));
+    expect_data(final_id, expected, $sformatf("offset %0d read back", offset));
+    cases++;
+  end
+  $display("%s: %0d cases done, %0d write replays in all", name, cases, write_replays);
+  test_end();
+endtask
+
+// A fill that fails answers every merged write with SLVERR at its replay, and the line keeps
+// what DRAM holds
+task automatic test_failed_fill_acks();
+  int cases;
+  test_begin("failed_fill_acks");
+  cases = 0;
+  for (int round = 0; round < 4; round++) begin
+    line_addr_t line;
+    line_data_t expected;
+    line_strb_t known;
+    int unsigned write_ids[$];
+    int unsigned read_id;
+    int unsigned final_id;
+    longint unsigned failed_before;
+    line = fresh_line(rand_set());
+    failed_before = failed_write_replays;
+    memory_random(0, 1000, 0);
+    mem.latency_min = 80;
+    mem.latency_max = 80;
+    tick();
+    for (int port = 0; port < 3; port++) begin
+      write_ids.push_back(send_write(port, line, rand_line(), write_granule(port), AllWays));
+    end
+    read_id = send_read(3, line, BothHalves, AllWays);
+    foreach (write_ids[index]) begin
+      run_wait(write_ids[index], "write into a failing fill");
+      expect_true(is_done(write_ids[index]) && done_error[write_ids[index]], $sformatf(
+                  "round %0d: write %0d into a failed fill not answered SLVERR", round, index));
+    end
+    run_wait(read_id, "read of a failing fill");
+    expect_true(is_done(read_id) && done_error[read_id], $sformatf(
+                "round %0d: read of a failed fill not answered SLVERR", round));
+    expect_true(failed_write_replays - failed_before == 3, $sformatf(
+                "round %0d: %0d write targets of the failed fill replayed, expected 3",
+                round,
+                failed_write_replays - failed_before
+                ));
+    memory_fixed(60);
+    final_id = send_read(1, line, BothHalves, AllWays);
+    run_wait(final_id, "read back");
+    model.settled_line(line, expected, known);
+    expect_true(known == '1, $sformatf("round %0d: reference model leaves bytes open", round));
+    expect_data(final_id, expected, $sformatf("round %0d read back", round));
+    cases++;
+  end
+  $display("%s: %0d cases done", name, cases);
+  test_end();
+endtask
