@@ -156,9 +156,10 @@ phase, up to eight targets in arrival order and a line buffer with a byte mask.
        lookups and holds no way
 
 Fill data merge under the bytes already written. A fill with an error on
-either beat installs nothing. Its MSHR goes to Replay, every read target gets
-SLVERR on its beats, every write target gets an SLVERR ack, and the last
-target releases the way. A non-allocating MSHR goes to Replay as soon as its
+either beat installs nothing. Its MSHR goes to Replay, and every target,
+write targets included, takes a replay slot in order. A read target gets
+SLVERR on its beats, a write target gets an SLVERR ack, and the last target
+releases the way. A non-allocating MSHR goes to Replay as soon as its
 line is complete.
 
 The install slot writes the tag at S0, the state at S2 (valid, dirty if any
@@ -166,23 +167,22 @@ byte was written, RRPV 2) and the whole line at S3. Merges stop when the
 install is offered, so at the install every write target already has its
 bytes in the line. The install therefore hands all write targets of the MSHR
 to its acknowledge queue (see below), and finishes a prefill target at the
-head. Each read target then takes a replay slot, oldest first. A read target
-is an ordinary lookup that hits the installed line. If the line has gone (a
-consume-once target dropped it), the replay misses and the MSHR is re-armed
-with a new fill into its own reserved way, keeping its remaining targets.
-Each MSHR has at most one replay in flight. When the last read target has
-been served and acknowledgements are still queued, the MSHR goes to Ack. It
-is free again when its last acknowledgement has left.
-
-A failed fill installs nothing, so every target of that MSHR, write targets
-included, takes a replay slot and is answered with SLVERR there.
+head. Each read target then takes a replay slot, oldest first, and waits
+while an older write target of its MSHR is still queued, which costs a few
+cycles. A read target is an ordinary lookup that hits the installed line. If
+the line has gone (a consume-once target dropped it), the replay misses and
+the MSHR is re-armed with a new fill into its own reserved way, keeping its
+remaining targets. Each MSHR has at most one replay in flight. When no read
+target is left, at the install or at the last replay, and acknowledgements
+are still queued, the MSHR goes to Ack. It is free again when its last
+acknowledgement has left.
 
 Write acknowledgements
 ~~~~~~~~~~~~~~~~~~~~~~
 
 An MSHR sends the acknowledgements handed over at its install one at a time,
-lowest target first, with a registered choice, so it sends at most one every
-other cycle. Each cycle one MSHR with an acknowledgement waiting is picked,
+each chosen from registers a cycle ahead, so it sends at most one every other
+cycle. Each cycle one MSHR with an acknowledgement waiting is picked,
 round robin, into a register. The picked acknowledgement leaves on its port's
 acknowledge output unless S6 sends an acknowledgement to the same port in that
 cycle, and a new pick is made in every cycle whether it left or not. Every such
