@@ -181,8 +181,8 @@ module lnd_mshr_entry
   assign fill_err_d = op_rearm ? 1'b0 : (fill_err_q || fill_err_now);
   assign fill_en = op_alloc || op_rearm || fill_copy || fill_beat;
 
-  // Count the targets that still need a slot, and the acknowledgements handed over at the
-  // install and not yet sent. The install needs a slot for no target but a head prefill.
+  // Find the last target that needs a slot, and the acknowledgements still owed. The install
+  // serves no target but a head prefill.
   assign slot_last = (reads_q + writes_q) == target_count_t'(1);
   assign install_last = reads_q == target_count_t'(entry_mshr_head.prefill);
   assign acks_d = acks_q + (op_installed ? writes_q : '0) - target_count_t'(mshr_entry_ack_take);
