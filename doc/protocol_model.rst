@@ -381,8 +381,9 @@ following, which the slice and top-level tests must cover.
   covers every RRIP choice.
 * Fairness. The queue that holds the claim on the next free MSHR or eviction entry
   is not modelled, and starvation is checked only for hits.
-* Write targets replayed in order. The models acknowledge every merged write at the
-  install, which orders the data the same way.
+* The acknowledge queue of an installed MSHR. The models acknowledge every merged
+  write at the install in one step, as the design does, but leave out the
+  per-port pick and the hold of a port's writes while its acknowledgement waits.
 * Progress in the pipeline model covers stuck states and the re-arm bound only.
   A cycle of replays that are rejected forever would not be reported there.
 * Four requests in all, at most two per port, one read ID per port, three targets
