@@ -244,9 +244,9 @@ A line write counts as ordered at these points:
      - It is merged into the line buffer of the line's MSHR. Its line ack
        follows when the MSHR installs the line
    * - Full-line write with the stash bit
-     - It allocates the line (hit or miss), without a DRAM read. In a
-       partition with an empty mask it misses like any other write and is
-       ordered in the eviction buffer
+     - It allocates the line (hit or miss), without a DRAM read. A miss in
+       a partition with an empty mask allocates nothing and is ordered in the
+       eviction buffer like any other write
    * - Write miss in a partition with an empty mask
      - Its data is in the eviction buffer, which will write it to DRAM
 
