@@ -350,3 +350,106 @@ the requirements, the plan and the specification. These findings held.
      - The specification says lines installed after the walk passed a set
        may or may not be affected. No data is lost.
      - Specification (Maintenance)
+
+Third review
+------------
+
+Three plans were reviewed in the same way before they were built: the
+acknowledgement of every merged write at the install, the partition control
+that registers the APB address and write data in the setup phase, and the
+crossbar input queue that presents write data straight from its slots. The
+reviewer recomputed the acknowledgement rate against the write-miss rate and
+the acknowledgement bandwidth of each port and found that both hold. Row 29
+was present before these plans and is exposed by one of their cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 27
+     - Software writes ``0x00F0`` to ``SHADOW_MASK3`` with its setup phase in
+       the last cycle of reset. The transfer waits through the first cycle
+       after the release and completes in the second. The address, data and
+       refusal registers load only in the setup phase, when they are held in
+       reset, so the write completes on their reset values. The mask write is
+       lost with an OKAY answer, and a read in the same position returns
+       ``ID``.
+     - high
+     - Load the address, the write data and the refusal in every cycle in
+       which ``psel`` is high and the transfer does not complete, so that the
+       last load before completion is used. Without wait states this is the
+       setup cycle, as the register map states.
+     - open
+   * - 28
+     - An MSHR holds, in arrival order, a consume-once read of port 0, a read
+       of port 2 and a write of port 1. The install hands the write to the
+       acknowledge queue, where it waits behind other MSHRs. The consume-once
+       replay drops the line, and the read of port 2, which waits only for
+       older writes, replays, misses and re-arms the MSHR. The write's ack
+       then leaves. A re-arm keeps the remaining targets and the next install
+       hands every write target to the queue, so the write is acknowledged a
+       second time, or again with SLVERR if the new fill fails. The extra ack
+       can land in a tracker that now belongs to a later burst, whose B then
+       leaves before its line is ordered.
+     - high
+     - A read replay waits until the acknowledge queue of its MSHR is empty,
+       so a re-arm never finds a queued ack, and a write target leaves the
+       target list when its ack leaves.
+     - open
+   * - 29
+     - Port 2 reads X and misses, port 0 writes X and merges, and port 2
+       then holds RREADY low until its response queues fill. The install
+       acknowledges the write, and port 2's read waits for credit. Port 0
+       reads X after its B. Every port request to X is rejected while the
+       MSHR has a read to replay, so the read waits at the head of port 0's
+       input queue in that slice, the queue fills and port 0's link register
+       holds every later flit. Port 0 stops for as long as port 2 holds
+       RREADY, although such a port should delay only its own reads.
+     - high
+     - While an MSHR has reads to replay, reject only the requests of the
+       ports that have a read target in it. A request of another port cannot
+       make a later read of one ID return older data than an earlier one.
+       Check the rule in the pipeline model before it is built.
+     - open
+   * - 30
+     - An MSHR holds a read of port 0 and a write of port 1, and a read of X
+       from port 2 is rejected while the read waits to replay. The replay is
+       a wake-up, and the MSHR goes to Ack with the write's ack still queued.
+       The hazard table still rejects requests to the line until the MSHR
+       retires, which now happens when its last ack leaves, and that is no
+       wake-up. Read as written, the retry is rejected again, and in an idle
+       slice port 2's queue is never woken. The phase table also says that
+       Replay serves only read targets, while a failed fill replays its
+       write targets.
+     - low
+     - The hazard table rejects requests to the line until the last read
+       target is served. The Replay row also names the write targets of a
+       failed fill.
+     - open
+   * - 31
+     - An MSHR with only write targets installs line X in way 3, which is no
+       longer reserved, and waits in Ack behind other acks. A miss with a
+       one-way mask evicts X and allocates a second MSHR on way 3, or a
+       consume-once read drops X and the next read of X allocates a second
+       MSHR for X. The protocol model states that a line never has two MSHRs,
+       and the slice's checks of one MSHR per line and one per way count the
+       MSHR in Ack, so they fail although nothing is wrong.
+     - low
+     - State that an MSHR in Ack has no line and no way, and restrict both
+       invariants and their checks to MSHRs outside Ack.
+     - open
+   * - 32
+     - The 32 MSHRs of a slice install within a few cycles of each other,
+       each with seven merged writes ahead of a read. The pick serves one
+       MSHR per cycle in turn, so the last read waits about 7 × 32 = 224
+       cycles for its older acks, with its line blocked and its way reserved.
+       No target is missed, but the plan says the wait costs a few cycles.
+     - low
+     - State the bound, or pick first the MSHRs that have a read waiting for
+       their acks.
+     - open
