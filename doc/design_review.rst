@@ -377,8 +377,7 @@ was present before these plans and is exposed by one of their cases.
        after the release and completes in the second. The address, data and
        refusal registers load only in the setup phase, when they are held in
        reset, so the write completes on their reset values. The mask write is
-       lost with an OKAY answer, and a read in the same position returns
-       ``ID``.
+       lost, and a read in the same position returns ``ID``.
      - high
      - Load the address, the write data and the refusal in every cycle in
        which ``psel`` is high and the transfer does not complete, so that the
