@@ -1,0 +1,32 @@
+# Layout of one unit in ASAP7
+
+# Unit and its netlist, given by the caller
+export DESIGN_NAME ?= lnd_ctrl_unit
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export PLATFORM = asap7
+export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
+export SYNTH_NETLIST_FILES ?= $(error SYNTH_NETLIST_FILES must name the unit's netlist)
+
+# Slow and fast corners, each with the RAM macros
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib) \
+  $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib))
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef) \
+  $(wildcard $(PLATFORM_DIR)/lef/fakeregfile_*.lef))
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+
+# Time reset recovery and removal from the clock tree on
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
+
+# Figures of each corner after the final extraction
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
