@@ -19,7 +19,7 @@ VERILATOR_LINT := verilator -Wall --lint-only -Wno-UNUSEDPARAM -f rtl/macros.f
 SLANG_LINT := slang -Weverything -Werror -Wno-unused-package-parameter \
   -Wno-unused-but-set-variable -Wno-unused-subroutine -f rtl/macros.f
 
-.PHONY: all lint test elab format model mutants synth clean
+.PHONY: all lint test elab format model mutants synth pnr clean
 
 all: lint test elab
 
@@ -63,6 +63,12 @@ synth:
 	  $(JOBS) $(SYNTH_PARAMS) 2>&1; echo $$? > $(BUILD)/synth/$(SYNTH_TOP)/status; } \
 	  | tee $(BUILD)/synth/$(SYNTH_TOP)/synth.log
 	@exit $$(cat $(BUILD)/synth/$(SYNTH_TOP)/status)
+
+# Layout of each unit at 16 sets per slice with its equivalence proof, then gate-level tests of
+# the block's netlist; give -k to go on past a failed unit
+include tools/pnr.mk
+
+pnr: pnr-units pnr-gate-reset pnr-gate-random
 
 clean:
 	rm -rf $(BUILD)
