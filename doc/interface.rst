@@ -359,19 +359,38 @@ Errors
 Reset
 -----
 
-The block has one clock and one reset. ``rst_n`` resets every flop of
-control state as soon as it falls. Its release is synchronized to ``clk`` by
-two flops inside the block.
+The block has one clock and one reset. ``rst_n`` is asserted asynchronously
+and released inside the block by a synchronizer of two flops on ``clk``. The
+output of the synchronizer clears every flop of control state in every unit
+(ports, crossbar, slices, partition control and the maintenance and prefill
+engines). It falls as soon as ``rst_n`` falls, and rises on the second rising
+edge of ``clk`` that finds ``rst_n`` high.
 
 Dirty data is lost at reset, and every transaction in flight on any port is
 abandoned. The DRAM controller is expected to be reset with the cache. While
-``rst_n`` is low every VALID and READY output is low.
+``rst_n`` is low every VALID and READY output and ``pready`` are low, so no
+port accepts a transfer while the logic behind it is in reset. The outputs
+``pslverr`` and ``irq`` are low as well.
 
-After the release, each slice clears its state one set per cycle, which
-takes ``SetsPerSlice`` cycles and a few more. Until every slice is clear,
-``awready``, ``wready`` and ``arready`` stay low on all slave ports. The
-first transfer offered in the cycle they rise is accepted. APB works from
-the first cycle after the synchronized release.
+After the release, each slice clears its state one set per cycle. The ports open once every slice is clear, as counted in rising edges
+of ``clk`` from the first edge that finds ``rst_n`` high:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Accepts transfers from edge
+   * - APB (``pready`` high)
+     - 3
+   * - AXI4 slave ports (``awready`` and ``arready`` high on every port)
+     - ``SetsPerSlice`` + 2 (1,026 at 1,024 sets)
+
+``wready`` rises with the first accepted write address. The first transfer
+offered in the cycle that a READY rises is accepted. The counts are
+checked by the tests ``top_reset_release`` and ``top_reset_release_1024`` of
+``make test``, and on the synthesized netlist by ``make pnr``, which also
+checks that every control output is known from the second cycle of reset on
+when the netlist starts from unknown values.
 
 Memory side
 -----------
