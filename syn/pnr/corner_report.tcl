@@ -4,16 +4,14 @@ set report_file $::env(REPORTS_DIR)/6_corners.rpt
 set handle [open $report_file w]
 close $handle
 
-# Write the worst slacks of each corner
+# Write the worst slack of each path group at each corner
 foreach corner $::env(CORNERS) {
-  set handle [open $report_file a]
-  puts $handle "corner $corner setup"
-  close $handle
-  report_worst_slack -max -corner $corner -digits 2 >> $report_file
-  set handle [open $report_file a]
-  puts $handle "corner $corner hold"
-  close $handle
-  report_worst_slack -min -corner $corner -digits 2 >> $report_file
+  foreach {check path_delay} {setup max hold min} {
+    set handle [open $report_file a]
+    puts $handle "corner $corner $check"
+    close $handle
+    report_checks -path_delay $path_delay -corner $corner -format slack_only >> $report_file
+  }
 }
 
 # Count signal nets with two or more pins and no wire

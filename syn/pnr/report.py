@@ -32,25 +32,25 @@ def figure(metrics, key, path):
 
 
 def corner_figures(path):
-    """Worst setup and hold slack of each corner and the unrouted net count."""
+    """Worst setup and hold slack of each corner over its path groups, and the unrouted nets."""
     if not path.is_file():
         raise Missing(f"report {path} is missing")
     slacks = {}
     unrouted = None
     section = None
     for line in path.read_text().splitlines():
-        heading = re.fullmatch(r"corner (\w+) (setup|hold)", line.strip())
+        line = line.strip()
+        heading = re.fullmatch(r"corner (\w+) (setup|hold)", line)
+        count = re.fullmatch(r"unrouted nets (\d+)", line)
+        group = re.fullmatch(r"(\S+)\s+(-?\d+(?:\.\d+)?(?:e[-+]?\d+)?)", line)
         if heading:
             section = (heading.group(1), heading.group(2))
-            continue
-        value = re.fullmatch(r"worst slack (-?[\d.]+(?:e[-+]?\d+)?)", line.strip())
-        if value and section:
-            slacks[section] = float(value.group(1))
-            section = None
-            continue
-        count = re.fullmatch(r"unrouted nets (\d+)", line.strip())
-        if count:
+        elif count:
             unrouted = int(count.group(1))
+            section = None
+        elif group and section and group.group(1) != "Group":
+            value = float(group.group(2))
+            slacks[section] = min(value, slacks.get(section, value))
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
