@@ -9,6 +9,7 @@ dv/bfm/lnd_axi_master_bfm.sv
 dv/bfm/lnd_apb_master_bfm.sv
 dv/bfm/lnd_frame_sync_gen.sv
 +incdir+dv/top
++define+LND_GATE_NETLIST
 dv/top/lnd_top_probes.sv
 dv/top/lnd_top_cache_probe.sv
 dv/top/tb_top.sv

@@ -35,6 +35,11 @@ endtask
 task automatic check_occupancy(string where);
   int wrong;
   int total;
+`ifdef LND_GATE_NETLIST
+  // A gate netlist has no arrays for the probe to read, so the counters go unchecked there
+  $display("%s: OCCUPANCYn not compared, the design is a gate netlist", where);
+  return;
+`endif
   check(u_cache_probe.connected, "cache probe connected to the design");
   wrong = 0;
   total = 0;
