@@ -17,7 +17,7 @@ GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcel
 GATE_SIM_CMD ?= poppy sim -nospecify
 GATE_NETLIST = $(PNR_BUILD)/gate/lnd_llc_netlist.v
 GATE_SEED ?= 1
-GATE_TOP_ARGS ?= +test=random
+GATE_TOP_ARGS ?= +test=random +txns=40
 
 .PHONY: pnr-units pnr-gate-reset pnr-gate-random $(addprefix pnr-,$(PNR_UNITS))
 
