@@ -28,6 +28,7 @@ grep -E '^(cells|registers|area|worst slack) ' "$out/synth.log" | sed "s/^/pnr $
 
 # Place and route under the stock flow with the router
 echo "pnr $unit: layout with $threads cores, log in $out/flow.log"
+start=$(date +%s)
 make --no-print-directory -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$root/syn/pnr/config.mk" \
   DESIGN_NAME="$unit" \
@@ -38,6 +39,7 @@ make --no-print-directory -f "$FLOW_HOME/Makefile" \
   echo "pnr $unit: layout failed, see $out/flow.log"
   status=1
 }
+echo "pnr $unit: layout wall time $((($(date +%s) - start) / 60)) min"
 
 # Figures of the layout
 python3 "$root/syn/pnr/report.py" "$out/flow" "$unit" || status=1
