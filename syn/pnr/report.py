@@ -109,7 +109,7 @@ def main():
             failures.append(f"hold slack {hold:.1f} ps at {corner}")
     print(f"pnr {unit}: router DRC violations {drc}")
     print(f"pnr {unit}: unrouted nets {unrouted}")
-    print(f"pnr {unit}: run time {seconds / 60:.1f} min")
+    print(f"pnr {unit}: run time of the flow's steps {seconds / 60:.1f} min")
     if drc != 0:
         failures.append(f"{drc} DRC violations")
     if unrouted != 0:
