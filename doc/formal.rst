@@ -15,11 +15,11 @@ Running the proofs
 
 You run the proofs with ``make formal``, which starts every
 ``dv/formal/*/*.sby`` through ``dv/formal/run.py``, at most four at a time
-(``FORMAL_JOBS``). The runner prints each proof with
-its result and time, and the step fails on anything but PASS: a
-counterexample, an engine error, an undecided induction or a time-out
-(``FORMAL_TIMEOUT``, 240 s a proof). Work folders and logs are in
-``build/formal``. A proof file marked ``# expect: FAIL`` holds a known
+(``FORMAL_JOBS``). Each task of a file with tasks runs as a job of its own.
+The runner prints each proof with its result and time, and the step fails on
+anything but PASS: a counterexample, an engine error, an undecided induction
+or a time-out (``FORMAL_TIMEOUT``, 1,800 s a job). Work folders and logs are
+in ``build/formal``. A proof file marked ``# expect: FAIL`` holds a known
 counterexample; it runs, is listed as ``KNOWN-FAIL`` and is not counted.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` (file, old

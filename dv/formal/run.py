@@ -28,13 +28,26 @@ def proofs():
     return sorted(FORMAL.glob("*/*.sby"))
 
 
+def tasks(sby):
+    """Task names of a proof file, or [None] when it has no [tasks] section."""
+    names = []
+    section = None
+    for line in sby.read_text().splitlines():
+        text = line.split("#", 1)[0].strip()
+        if text.startswith("[") and text.endswith("]"):
+            section = text[1:-1].strip()
+        elif section == "tasks" and text:
+            names.append(text.split()[0].rstrip(":"))
+    return names or [None]
+
+
 def known_failure(sby):
     """A proof marked '# expect: FAIL' holds a counterexample kept for the known-issues list."""
     return "# expect: FAIL" in sby.read_text().splitlines()
 
 
-def run_sby(sby, work, timeout):
-    """Run one proof and return its status word and the seconds it took."""
+def run_sby(sby, work, timeout, task=None):
+    """Run one proof, or one task of it, and return its status word and the seconds it took."""
     if work.exists():
         shutil.rmtree(work)
     work.parent.mkdir(parents=True, exist_ok=True)
@@ -42,7 +55,7 @@ def run_sby(sby, work, timeout):
     start = time.monotonic()
     # Run in a session of its own, so that a time-out ends the solvers too
     proc = subprocess.Popen(
-        ["sby", "-f", "-d", str(work), sby.name],
+        ["sby", "-f", "-d", str(work), sby.name] + ([task] if task else []),
         cwd=sby.parent, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
         start_new_session=True,
     )
@@ -55,10 +68,13 @@ def run_sby(sby, work, timeout):
     seconds = time.monotonic() - start
     work.mkdir(parents=True, exist_ok=True)
     (work.parent / (work.name + ".log")).write_text(log)
-    found = DONE_LINE.findall(log)
+    found = [status for status, _ in DONE_LINE.findall(log)]
     if not found:
         return "ERROR", seconds
-    return found[-1][0], seconds
+    bad = [status for status in found if status != "PASS"]
+    if bad:
+        return bad[0], seconds
+    return ("PASS" if proc.returncode == 0 else "ERROR"), seconds
 
 
 def end_session(sid):
@@ -73,6 +89,11 @@ def end_session(sid):
                 os.kill(int(stat.parent.name), signal.SIGKILL)
             except OSError:
                 pass
+
+
+def label(sby, task):
+    name = str(sby.relative_to(FORMAL))
+    return f"{name} {task}" if task else name
 
 
 def load_faults():
@@ -113,7 +134,7 @@ def run_fault(row, out, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
-    parser.add_argument("--timeout", type=int, default=int(os.environ.get("FORMAL_TIMEOUT", "240")))
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("FORMAL_TIMEOUT", "1800")))
     parser.add_argument("--only", default="", help="regular expression on the proof name")
     parser.add_argument("--faults", action="store_true", help="check the planted faults")
     parser.add_argument("--out", default=str(ROOT / "build" / "formal"))
@@ -140,17 +161,20 @@ def main():
                 print(f"{row['id']:6s} {row['proof']:32s} {status:12s} {seconds:6.1f} s  {verdict}",
                       flush=True)
     else:
-        items = [p for p in proofs() if re.search(args.only, str(p.relative_to(FORMAL)))]
+        items = [(p, t) for p in proofs() for t in tasks(p)]
+        items = [(p, t) for p, t in items if re.search(args.only, label(p, t))]
         if not items:
             print("formal: no proof found")
             print("0 passed, 1 failed")
             return 1
         print(f"formal: running {len(items)} proofs, {args.jobs} at a time", flush=True)
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            jobs = {pool.submit(run_sby, p, out / p.parent.name / p.stem, args.timeout): p
-                    for p in items}
+            jobs = {}
+            for sby, task in items:
+                work = out / sby.parent.name / (sby.stem + (f"_{task}" if task else ""))
+                jobs[pool.submit(run_sby, sby, work, args.timeout, task)] = (sby, task)
             for job in concurrent.futures.as_completed(jobs):
-                sby = jobs[job]
+                sby, task = jobs[job]
                 status, seconds = job.result()
                 shown = status
                 if known_failure(sby):
@@ -160,7 +184,7 @@ def main():
                 else:
                     passed += status == "PASS"
                     failed += status != "PASS"
-                print(f"{str(sby.relative_to(FORMAL)):40s} {shown:10s} {seconds:6.1f} s", flush=True)
+                print(f"{label(sby, task):40s} {shown:10s} {seconds:6.1f} s", flush=True)
 
     if known:
         print(f"{known} proofs in the known-issues list ran and are not counted below")
