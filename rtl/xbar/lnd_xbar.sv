@@ -42,7 +42,7 @@ module lnd_xbar
   logic [NumPorts-1:0][NumSlices-1:0] port_queue_reserve;
   logic [NumPorts-1:0][NumSlices-1:0] port_queue_push;
   line_req_t [NumPorts-1:0] link_queue_req;
-  line_req_t [NumPorts-1:0] link_queue_req_prev;
+  req_hdr_t [NumPorts-1:0] link_queue_hdr_prev;
   logic [NumSlices-1:0][NumPorts-1:0] queue_arb_valid;
   rsp_beat_t [NumSlices-1:0][NumPorts-1:0] queue_arb_beat;
   logic [NumSlices-1:0][NumPorts-1:0] arb_queue_pop;
@@ -84,7 +84,7 @@ module lnd_xbar
         .link_queue_reserve_halves(link_queue_reserve_halves[port]),
         .link_queue_push          (port_queue_push[port]),
         .link_queue_req           (link_queue_req[port]),
-        .link_queue_req_prev      (link_queue_req_prev[port])
+        .link_queue_hdr_prev      (link_queue_hdr_prev[port])
     );
 
     // Arbitrate responses over the slices
@@ -144,7 +144,7 @@ module lnd_xbar
           .queue_link_data_space    (queue_link_data_space[slice][port]),
           .link_queue_push          (link_queue_push[slice][port]),
           .link_queue_req           (link_queue_req[port]),
-          .link_queue_req_prev      (link_queue_req_prev[port]),
+          .link_queue_hdr_prev      (link_queue_hdr_prev[port]),
           .xbar_slice_req_valid     (xbar_slice_req_valid[slice][port]),
           .xbar_slice_req           (xbar_slice_req[slice][port]),
           .slice_xbar_req_issue     (slice_xbar_req_issue[slice][port]),

@@ -20,7 +20,7 @@ module lnd_xbar_in_queue
     // whole line request from the link register
     input  logic                         link_queue_push,
     input  line_req_t                    link_queue_req,
-    input  line_req_t                    link_queue_req_prev,
+    input  req_hdr_t                     link_queue_hdr_prev,
     // slice side
     output logic                         xbar_slice_req_valid,
     output line_req_t                    xbar_slice_req,
@@ -69,8 +69,8 @@ module lnd_xbar_in_queue
   logic [CountWidth-1:0] reserved_q;
   source_e source_q;
   source_e source_d;
-  line_req_t head_q;
-  line_req_t presented;
+  req_hdr_t head_hdr_q;
+  req_hdr_t presented_hdr;
   logic waiting_none;
   logic issue_take;
   req_hdr_t store_hdr;
@@ -83,7 +83,7 @@ module lnd_xbar_in_queue
   data_ptr_t [BeatsPerLine-1:0] data_issue_ptr_q;
   data_ptr_t [BeatsPerLine-1:0] data_commit_ptr_q;
   logic [BeatsPerLine-1:0][DataCountWidth-1:0] data_reserved_q;
-  half_wdata_t [BeatsPerLine-1:0] store_wdata;
+  half_wdata_t [BeatsPerLine-1:0] presented_wdata;
 
   // Step a pointer, wrapping at a depth that need not be a power of two
   function automatic queue_ptr_t step(queue_ptr_t ptr);
@@ -128,39 +128,37 @@ module lnd_xbar_in_queue
 
   always_comb begin
     if (source_q == SourceArrival) begin
-      presented = link_queue_req;
+      presented_hdr = link_queue_req.hdr;
     end else if (source_q == SourceLastPush) begin
-      presented = link_queue_req_prev;
+      presented_hdr = link_queue_hdr_prev;
     end else if (source_q == SourceStore) begin
-      presented.hdr = store_hdr;
-      for (int half = 0; half < BeatsPerLine; half++) begin
-        presented.data[half*DataWidth+:DataWidth] = store_wdata[half].data;
-        presented.strb[half*StrbWidth+:StrbWidth] = store_wdata[half].strb;
-      end
+      presented_hdr = store_hdr;
     end else begin
-      presented = head_q;
+      presented_hdr = head_hdr_q;
     end
   end
 
-  // A half that the request does not write carries no data; the data store output is stale
-  // for it
-  assign presented_halves = presented.hdr.write ? presented.hdr.halves : '0;
+  // A half that the request does not write carries no data; its slot may hold stale data
+  assign presented_halves = presented_hdr.write ? presented_hdr.halves : '0;
 
   always_comb begin
-    xbar_slice_req = presented;
+    xbar_slice_req.hdr = presented_hdr;
     for (int half = 0; half < BeatsPerLine; half++) begin
-      if (!presented_halves[half]) begin
+      if (presented_halves[half]) begin
+        xbar_slice_req.data[half*DataWidth+:DataWidth] = presented_wdata[half].data;
+        xbar_slice_req.strb[half*StrbWidth+:StrbWidth] = presented_wdata[half].strb;
+      end else begin
         xbar_slice_req.data[half*DataWidth+:DataWidth] = '0;
         xbar_slice_req.strb[half*StrbWidth+:StrbWidth] = '0;
       end
     end
   end
 
-  // Keep the presented entry for a cycle without issue. The enable is taken from the source
-  // alone, not the valid, which is late; an entry copied while none is valid is never shown.
+  // Keep the presented header for a cycle without issue. The enable is taken from the source
+  // alone, not the valid, which is late; a header copied while none is valid is never shown.
   always_ff @(posedge clk) begin
     if (source_q != SourceHead) begin
-      head_q <= xbar_slice_req;
+      head_hdr_q <= presented_hdr;
     end
   end
 
@@ -203,9 +201,9 @@ module lnd_xbar_in_queue
   assign read_idx = slice_xbar_req_rewind ? commit_ptr_q.idx : issue_ptr_step.idx;
   assign read_en  = slice_xbar_req_rewind || (!waiting_none && (issue_ptr_step != write_ptr_next));
 
-  // Present the read next cycle only if the pointer moves. The RAMs return old data for a
-  // slot written in the read cycle, so that slot is taken from the link's copy of the last
-  // pushed request instead. A write's data slots are written in the cycle of its entry.
+  // Present the read next cycle only if the pointer moves. The header RAM returns the old
+  // header for a slot written in the read cycle, so that header is taken from the link's copy
+  // of the last pushed header instead.
   always_comb begin
     if (issue_ptr_next == write_ptr_next) begin
       source_d = SourceArrival;
@@ -255,8 +253,8 @@ module lnd_xbar_in_queue
   for (genvar half = 0; half < BeatsPerLine; half++) begin : g_half
     logic reserve;
     data_ptr_t slot_step;
-    logic [DataIdxWidth-1:0] after_issue_idx;
-    logic [DataIdxWidth-1:0] read_slot;
+    half_wdata_t arrival_wdata;
+    half_wdata_t slot_q[DataDepth];
 
     // Reserve a slot for a write of this half, free it when the write commits
     assign reserve = link_queue_reserve && link_queue_reserve_halves[half];
@@ -275,7 +273,6 @@ module lnd_xbar_in_queue
     // Move the data pointers with the entries that write this half. The issue pointer names
     // the slot of the first such entry at or after the queue's issue pointer.
     assign slot_step = step_data(data_issue_ptr_q[half]);
-    assign after_issue_idx = presented_halves[half] ? slot_step.idx : data_issue_ptr_q[half].idx;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -297,25 +294,23 @@ module lnd_xbar_in_queue
       end
     end
 
-    // Read alongside the header the slot of the next entry that writes this half. It is used
-    // only if the entry read writes this half.
-    assign read_slot = slice_xbar_req_rewind ? data_commit_ptr_q[half].idx : after_issue_idx;
+    // Store the write data of this half
+    assign arrival_wdata = '{
+            data: link_queue_req.data[half*DataWidth+:DataWidth],
+            strb: link_queue_req.strb[half*StrbWidth+:StrbWidth]
+        };
 
-    lnd_ram_1r1w #(
-        .Depth(DataDepth),
-        .Width($bits(half_wdata_t))
-    ) u_data_store (
-        .clk(clk),
-        .wr_en(push_halves[half]),
-        .wr_addr(data_write_ptr_q[half].idx),
-        .wr_data({
-          link_queue_req.data[half*DataWidth+:DataWidth],
-          link_queue_req.strb[half*StrbWidth+:StrbWidth]
-        }),
-        .rd_en(read_en),
-        .rd_addr(read_slot),
-        .rd_data(store_wdata[half])
-    );
+    always_ff @(posedge clk) begin
+      if (push_halves[half]) begin
+        slot_q[data_write_ptr_q[half].idx] <= arrival_wdata;
+      end
+    end
+
+    // Show a held entry's data straight from its slot, which the data issue pointer names. A
+    // slot written in the cycle before is already readable, so only an arriving entry needs
+    // the link's copy.
+    assign presented_wdata[half] = waiting_none ? arrival_wdata :
+        slot_q[data_issue_ptr_q[half].idx];
   end
 
 endmodule

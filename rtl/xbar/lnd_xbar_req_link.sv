@@ -17,7 +17,7 @@ module lnd_xbar_req_link
     output logic       [BeatsPerLine-1:0]                   link_queue_reserve_halves,
     output logic       [   NumSlices-1:0]                   link_queue_push,
     output line_req_t                                       link_queue_req,
-    output line_req_t                                       link_queue_req_prev
+    output req_hdr_t                                        link_queue_hdr_prev
 );
 
   logic transfer;
@@ -29,7 +29,7 @@ module lnd_xbar_req_link
   logic [DataWidth-1:0] hold_data_q;
   logic [StrbWidth-1:0] hold_strb_q;
   logic link_push;
-  line_req_t link_queue_req_prev_q;
+  req_hdr_t link_queue_hdr_prev_q;
 
   // Take ready from the queue's space, which counts requests still in flight. A write flit
   // also needs a free data slot for each half it writes, so reads pass while the data slots
@@ -108,13 +108,13 @@ module lnd_xbar_req_link
     end
   end
 
-  // Keep the last pushed request for the queues' read forward
+  // Keep the last pushed header for the queues' read forward
   always_ff @(posedge clk) begin
     if (link_push) begin
-      link_queue_req_prev_q <= link_queue_req;
+      link_queue_hdr_prev_q <= link_queue_req.hdr;
     end
   end
 
-  assign link_queue_req_prev = link_queue_req_prev_q;
+  assign link_queue_hdr_prev = link_queue_hdr_prev_q;
 
 endmodule
