@@ -551,7 +551,9 @@ module tb_part_ctrl;
     if (complete) begin
       check(pslverr === model_err, $sformatf(
             "pslverr at %h is %b, expected %b", paddr, pslverr, model_err));
+      // Reads return the value of the completing cycle
       if (!pwrite) begin
+        model_rdata = (reg_kind(paddr) == KindReserved) ? 32'b0 : model_read(paddr);
         check(prdata === model_rdata, $sformatf(
               "read of %h gave %h, expected %h", paddr, prdata, model_rdata));
       end
@@ -644,7 +646,7 @@ module tb_part_ctrl;
       clear_hits = write_ok && paddr == RegCounterCtrl && pwdata[0];
       clear_corr = write_ok && paddr == RegCounterCtrl && pwdata[1];
 
-      // The read and the refusal are taken in the cycle before the access completes
+      // Take the refusal in the cycle before the access completes
       if (psel && !complete) begin
         kind   = reg_kind(paddr);
         refuse = 1'b0;
@@ -660,8 +662,7 @@ module tb_part_ctrl;
             descs_refused_full++;
           end
         end
-        model_rdata = (pwrite || kind == KindReserved) ? 32'b0 : model_read(paddr);
-        model_err   = kind == KindReserved || (pwrite && kind == KindRo) || refuse;
+        model_err = kind == KindReserved || (pwrite && kind == KindRo) || refuse;
       end
 
       // Masks and commit

@@ -10,10 +10,7 @@ module lnd_part_ctrl
     input  logic                           penable,
     input  logic                           pwrite,
     input  logic        [ApbAddrWidth-1:0] paddr,
-    // Write data above each register's fields is ignored
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [ApbDataWidth-1:0] pwdata,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic        [ApbDataWidth-1:0] prdata,
     output logic                           pready,
     output logic                           pslverr,
@@ -147,16 +144,19 @@ module lnd_part_ctrl
 
   logic ready_q;
   logic access;
+  logic setup;
   logic apb_write;
   decode_t decode;
+  logic refuse;
+  logic [ApbAddrWidth-1:0] addr_q;
+  logic [ApbDataWidth-1:0] wdata_q;
   logic in_shadow_bank;
   logic in_active_bank;
   logic in_occ_bank;
   logic in_hit_bank;
   bank_idx_t bank_idx;
-  logic refuse;
   logic [ApbDataWidth-1:0] read_value;
-  logic [ApbDataWidth-1:0] prdata_q;
+  logic read_q;
   logic pslverr_q;
   part_masks_t shadow_q;
   part_masks_t active_q;
@@ -174,8 +174,10 @@ module lnd_part_ctrl
   commit_ctrl_t commit_ctrl_wdata;
   // The spare bit of a command write is ignored
   /* verilator lint_off UNUSEDSIGNAL */
+  maint_reg_t maint_setup_wdata;
   maint_reg_t maint_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
+  pf_ctrl_t pf_ctrl_setup_wdata;
   pf_ctrl_t pf_ctrl_wdata;
   counter_ctrl_t counter_ctrl_wdata;
   logic sw_commit;
@@ -216,23 +218,19 @@ module lnd_part_ctrl
   assign pready = ready_q;
   assign access = psel && penable && ready_q;
 
-  // Decode the offset
-  assign bank_idx = paddr[MaskBankBits-1:2];
-  assign in_shadow_bank =
-      paddr[ApbAddrWidth-1:MaskBankBits] == AddrShadowMask[ApbAddrWidth-1:MaskBankBits];
-  assign in_active_bank =
-      paddr[ApbAddrWidth-1:MaskBankBits] == AddrActiveMask[ApbAddrWidth-1:MaskBankBits];
-  assign in_occ_bank =
-      paddr[ApbAddrWidth-1:MaskBankBits] == AddrOccupancy[ApbAddrWidth-1:MaskBankBits];
-  assign in_hit_bank =
-      paddr[ApbAddrWidth-1:MaskBankBits] == AddrHitCount[ApbAddrWidth-1:MaskBankBits];
-
+  // Decode the offset of the setup phase for the response
   always_comb begin
     decode = '{mapped: 1'b0, writable: 1'b0};
     if (paddr[1:0] == 2'b00) begin
-      if (in_shadow_bank) begin
+      if (in_bank(paddr, AddrShadowMask)) begin
         decode = '{mapped: 1'b1, writable: 1'b1};
-      end else if (in_active_bank || in_occ_bank || in_hit_bank) begin
+      end else if (in_bank(
+              paddr, AddrActiveMask
+          ) || in_bank(
+              paddr, AddrOccupancy
+          ) || in_bank(
+              paddr, AddrHitCount
+          )) begin
         decode = '{mapped: 1'b1, writable: 1'b0};
       end else begin
         case (paddr)
@@ -255,33 +253,55 @@ module lnd_part_ctrl
 
   // Refuse a command while the engine is busy, or about to be with the
   // reclaim of this cycle's commit, and a descriptor while the queue is full.
-  // The refusal is decided in the cycle before the access completes, like
-  // the read data, so that pslverr comes from a flop.
-  assign maint_wdata   = maint_reg_t'(pwdata[$bits(maint_reg_t)-1:0]);
-  assign pf_ctrl_wdata = pf_ctrl_t'(pwdata[$bits(pf_ctrl_t)-1:0]);
+  // The refusal is decided in the cycle before the access completes, so that
+  // pslverr comes from a flop.
+  assign maint_setup_wdata   = maint_reg_t'(pwdata[$bits(maint_reg_t)-1:0]);
+  assign pf_ctrl_setup_wdata = pf_ctrl_t'(pwdata[$bits(pf_ctrl_t)-1:0]);
 
   always_comb begin
     refuse = 1'b0;
     if (pwrite && paddr == AddrMaintCmd) begin
-      refuse = maint_ctrl_busy || reclaim_fire || !(maint_wdata.clean || maint_wdata.invalidate);
+      refuse = maint_ctrl_busy || reclaim_fire ||
+          !(maint_setup_wdata.clean || maint_setup_wdata.invalidate);
     end else if (pwrite && paddr == AddrPfCtrl) begin
-      refuse = stash_ctrl_full || pf_ctrl_wdata.lines == '0;
+      refuse = stash_ctrl_full || pf_ctrl_setup_wdata.lines == '0;
+    end
+  end
+
+  // Register the address and write data in the setup phase. The write decode, the read
+  // select and every payload then start from flops, and only the access strobe comes from
+  // the bus in the completing cycle.
+  assign setup = psel && !access;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_q  <= '0;
+      wdata_q <= '0;
+    end else if (setup) begin
+      addr_q  <= paddr;
+      wdata_q <= pwdata;
     end
   end
 
   // Take writes that complete without error
   assign apb_write = access && pwrite && !pslverr_q;
-  assign write_shadow = apb_write
-      && (paddr[ApbAddrWidth-1:MaskBankBits] == AddrShadowMask[ApbAddrWidth-1:MaskBankBits]);
-  assign write_commit_ctrl = apb_write && (paddr == AddrCommitCtrl);
-  assign write_reclaim = apb_write && (paddr == AddrShadowReclaim);
-  assign write_irq_status = apb_write && (paddr == AddrIrqStatus);
-  assign write_irq_enable = apb_write && (paddr == AddrIrqEnable);
-  assign write_maint_cmd = apb_write && (paddr == AddrMaintCmd);
-  assign write_pf_ctrl = apb_write && (paddr == AddrPfCtrl);
-  assign write_counter_ctrl = apb_write && (paddr == AddrCounterCtrl);
-  assign commit_ctrl_wdata = commit_ctrl_t'(pwdata[$bits(commit_ctrl_t)-1:0]);
-  assign counter_ctrl_wdata = counter_ctrl_t'(pwdata[$bits(counter_ctrl_t)-1:0]);
+  assign bank_idx = addr_q[MaskBankBits-1:2];
+  assign in_shadow_bank = in_bank(addr_q, AddrShadowMask);
+  assign in_active_bank = in_bank(addr_q, AddrActiveMask);
+  assign in_occ_bank = in_bank(addr_q, AddrOccupancy);
+  assign in_hit_bank = in_bank(addr_q, AddrHitCount);
+  assign write_shadow = apb_write && in_shadow_bank;
+  assign write_commit_ctrl = apb_write && (addr_q == AddrCommitCtrl);
+  assign write_reclaim = apb_write && (addr_q == AddrShadowReclaim);
+  assign write_irq_status = apb_write && (addr_q == AddrIrqStatus);
+  assign write_irq_enable = apb_write && (addr_q == AddrIrqEnable);
+  assign write_maint_cmd = apb_write && (addr_q == AddrMaintCmd);
+  assign write_pf_ctrl = apb_write && (addr_q == AddrPfCtrl);
+  assign write_counter_ctrl = apb_write && (addr_q == AddrCounterCtrl);
+  assign commit_ctrl_wdata = commit_ctrl_t'(wdata_q[$bits(commit_ctrl_t)-1:0]);
+  assign counter_ctrl_wdata = counter_ctrl_t'(wdata_q[$bits(counter_ctrl_t)-1:0]);
+  assign maint_wdata = maint_reg_t'(wdata_q[$bits(maint_reg_t)-1:0]);
+  assign pf_ctrl_wdata = pf_ctrl_t'(wdata_q[$bits(pf_ctrl_t)-1:0]);
 
   // Select the read data
   assign block_status = '{
@@ -302,7 +322,7 @@ module lnd_part_ctrl
     end else if (in_hit_bank) begin
       read_value = hit_count[bank_idx];
     end else begin
-      case (paddr)
+      case (addr_q)
         AddrId: read_value = IdValue;
         AddrVersion: read_value = VersionValue;
         AddrStatus: read_value[$bits(status_t)-1:0] = block_status;
@@ -333,19 +353,20 @@ module lnd_part_ctrl
     end
   end
 
-  // The response is registered in the cycles before the access completes, so
-  // prdata and pslverr come straight from flops.
+  // Decide the response in the cycles before the access completes. The read data is selected
+  // by the registered address in the completing cycle, so pslverr comes from a flop and prdata
+  // from a multiplexer of flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prdata_q  <= '0;
+      read_q    <= 1'b0;
       pslverr_q <= 1'b0;
     end else begin
-      prdata_q  <= (psel && !access && !pwrite && decode.mapped) ? read_value : '0;
-      pslverr_q <= psel && !access && (!(decode.mapped && (decode.writable || !pwrite)) || refuse);
+      read_q    <= setup && !pwrite && decode.mapped;
+      pslverr_q <= setup && (!(decode.mapped && (decode.writable || !pwrite)) || refuse);
     end
   end
 
-  assign prdata  = prdata_q;
+  assign prdata  = read_q ? read_value : '0;
   assign pslverr = pslverr_q;
 
   // Write the shadow masks and reclaim bits
@@ -353,7 +374,7 @@ module lnd_part_ctrl
     if (!rst_n) begin
       shadow_q <= part_masks_t'({NumParts{MaskReset}});
     end else if (write_shadow) begin
-      shadow_q[bank_idx] <= pwdata[NumWays-1:0];
+      shadow_q[bank_idx] <= wdata_q[NumWays-1:0];
     end
   end
 
@@ -361,7 +382,7 @@ module lnd_part_ctrl
     if (!rst_n) begin
       reclaim_q <= '0;
     end else if (write_reclaim) begin
-      reclaim_q <= pwdata[NumParts-1:0];
+      reclaim_q <= wdata_q[NumParts-1:0];
     end
   end
 
@@ -430,9 +451,13 @@ module lnd_part_ctrl
       maint_hi_q <= '0;
       pf_base_q  <= '0;
     end else if (apb_write) begin
-      maint_lo_q <= line_write(maint_lo_q, paddr == AddrMaintLoLo, paddr == AddrMaintLoHi, pwdata);
-      maint_hi_q <= line_write(maint_hi_q, paddr == AddrMaintHiLo, paddr == AddrMaintHiHi, pwdata);
-      pf_base_q  <= line_write(pf_base_q, paddr == AddrPfBaseLo, paddr == AddrPfBaseHi, pwdata);
+      maint_lo_q <= line_write(
+          maint_lo_q, addr_q == AddrMaintLoLo, addr_q == AddrMaintLoHi, wdata_q
+      );
+      maint_hi_q <= line_write(
+          maint_hi_q, addr_q == AddrMaintHiLo, addr_q == AddrMaintHiHi, wdata_q
+      );
+      pf_base_q <= line_write(pf_base_q, addr_q == AddrPfBaseLo, addr_q == AddrPfBaseHi, wdata_q);
     end
   end
 
@@ -467,9 +492,9 @@ module lnd_part_ctrl
           wb_err: wb_err_any,
           commit_done: commit
       };
-  assign status_clear = write_irq_status ? irq_bits_t'(pwdata[$bits(irq_bits_t)-1:0]) : '0;
+  assign status_clear = write_irq_status ? irq_bits_t'(wdata_q[$bits(irq_bits_t)-1:0]) : '0;
   assign status_next = status_set | (status_q & ~status_clear);
-  assign enable_next = write_irq_enable ? irq_bits_t'(pwdata[$bits(irq_bits_t)-1:0]) : enable_q;
+  assign enable_next = write_irq_enable ? irq_bits_t'(wdata_q[$bits(irq_bits_t)-1:0]) : enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -534,6 +559,11 @@ module lnd_part_ctrl
       .stats_ctrl_corr_count (corr_count),
       .stats_ctrl_occ_sum    (occ_sum)
   );
+
+  // Offset in a bank of eight per-partition registers
+  function automatic logic in_bank(logic [ApbAddrWidth-1:0] addr, logic [ApbAddrWidth-1:0] base);
+    return addr[ApbAddrWidth-1:MaskBankBits] == base[ApbAddrWidth-1:MaskBankBits];
+  endfunction
 
   // Low or high word of a line address register
   function automatic logic [ApbDataWidth-1:0] line_word(line_addr_t line_addr, logic high);
