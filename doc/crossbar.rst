@@ -76,23 +76,27 @@ issue pointer steps when such a write is issued and goes back to the commit
 pointer on a rewind. Two flags for each entry record the halves it writes, so
 that a commit knows which slots it frees.
 
-The headers are held in a two-port RAM of ``InQueueDepth`` × 65 bits and each
-half of the write data in one of ``WriteDataDepth`` × 288 bits (256 data bits
-and 32 strobes). All three RAMs always read the entry after the issue
-pointer, or the oldest entry on a rewind, and a register holds the entry on
-show until it is issued. Each data RAM reads the slot of the next write of
-its half, which is used only if the entry read writes that half. The source
-of the next entry (the arriving request, the copy of the last pushed request,
-the RAMs or the held register) is chosen a cycle ahead, so that only the
-valid waits for the link and an issue never reaches a RAM address in its own
-cycle. The RAMs return old data when the entry read is written in the same
-cycle, so the queue then takes the request from the copy of the last pushed
-request that the port's link keeps. A header and its data slots are written
-in the same cycle, so this one case covers all three. A presented request
+The headers are held in a two-port RAM of ``InQueueDepth`` × 65 bits, which
+always reads the entry after the issue pointer, or the oldest entry on a
+rewind, and a header register holds the header on show until it is issued.
+The source of the next header (the arriving request, the copy of the last
+pushed header, the RAM or the header register) is chosen a cycle ahead, so
+that only the valid waits for the link and an issue never reaches a RAM
+address in its own cycle. The RAM returns the old header when the entry read
+is written in the same cycle, so the queue then takes the header from the
+copy of the last pushed header that the port's link keeps.
+
+Each half of the write data is held in ``WriteDataDepth`` slots of 288 bits
+(256 data bits and 32 strobes) that are read without a clock. The data on
+show comes straight from the slot that the data issue pointer of its half
+names, which is a register, and only a request arriving at an empty queue
+shows the data of the link register instead. A slot is written at the end
+of the cycle in which its request arrives and can be read in the next one,
+so the queue keeps no second copy of the line data. A presented request
 carries zero data and strobes in every half it does not write, and a read in
 both.
 
-At the default depths every store is small enough for the RAM wrapper to
+At the default depths the header RAM is small enough for the RAM wrapper to
 build it from registers, and the input queues use no RAM macro. The sixteen
 queues hold these bits:
 
@@ -111,6 +115,9 @@ queues hold these bits:
    * - Halves written, 16 × 2 bits
      - 32
      - 512
+   * - Header RAM output and header register, 2 × 65 bits
+     - 130
+     - 2,080
 
 The depths were chosen with the throughput test, which measures line lookups
 with uniform random single-beat hits, half of them whole-granule writes. With
