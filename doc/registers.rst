@@ -356,8 +356,11 @@ transfer whose setup phase falls in reset waits until then. A transfer that
 starts in the first cycle after the release, or later, has no wait states.
 
 A write takes effect at the end of the cycle in which its access phase
-completes. A read returns the register's value in the cycle before the access
-phase completes. ``pslverr`` is high only in the access phase.
+completes. A read returns the register's value in that same cycle, and
+``prdata`` is zero outside the access phase of a read. ``pslverr`` is high
+only in the access phase, and it is decided in the setup phase. The block
+registers ``paddr`` and ``pwdata`` in the setup phase, so both must hold
+their values through the access phase, as APB requires.
 
 Changing the partition configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
