@@ -78,6 +78,14 @@ module lnd_part_ctrl
 
   // Per-partition banks span eight words
   localparam int MaskBankBits = PartIdxWidth + 2;
+  localparam logic [ApbAddrWidth-MaskBankBits-1:0] ShadowBank =
+      AddrShadowMask[ApbAddrWidth-1:MaskBankBits];
+  localparam logic [ApbAddrWidth-MaskBankBits-1:0] ActiveBank =
+      AddrActiveMask[ApbAddrWidth-1:MaskBankBits];
+  localparam logic [ApbAddrWidth-MaskBankBits-1:0] OccupancyBank =
+      AddrOccupancy[ApbAddrWidth-1:MaskBankBits];
+  localparam logic [ApbAddrWidth-MaskBankBits-1:0] HitCountBank =
+      AddrHitCount[ApbAddrWidth-1:MaskBankBits];
 
   // Constant register values
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4C4E_4459;
@@ -93,6 +101,7 @@ module lnd_part_ctrl
   localparam int EccKindLsb = 16;
 
   typedef logic [MaskBankBits-1:2] bank_idx_t;
+  typedef logic [ApbAddrWidth-1:MaskBankBits] bank_t;
   typedef logic [NumSlices-1:0][$bits(wb_err_t)-1:0] wb_err_bits_t;
   typedef logic [NumSlices-1:0][$bits(ecc_err_t)-1:0] ecc_err_bits_t;
 
@@ -154,6 +163,8 @@ module lnd_part_ctrl
   logic in_active_bank;
   logic in_occ_bank;
   logic in_hit_bank;
+  bank_t setup_bank;
+  bank_t bank;
   bank_idx_t bank_idx;
   logic [ApbDataWidth-1:0] read_value;
   logic read_q;
@@ -172,12 +183,13 @@ module lnd_part_ctrl
   logic write_pf_ctrl;
   logic write_counter_ctrl;
   commit_ctrl_t commit_ctrl_wdata;
-  // The spare bit of a command write is ignored
+  // The spare bit of a command write is ignored, and a refusal reads neither the partition
+  // nor the range of a command or descriptor
   /* verilator lint_off UNUSEDSIGNAL */
   maint_reg_t maint_setup_wdata;
   maint_reg_t maint_wdata;
-  /* verilator lint_on UNUSEDSIGNAL */
   pf_ctrl_t pf_ctrl_setup_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
   pf_ctrl_t pf_ctrl_wdata;
   counter_ctrl_t counter_ctrl_wdata;
   logic sw_commit;
@@ -219,18 +231,15 @@ module lnd_part_ctrl
   assign access = psel && penable && ready_q;
 
   // Decode the offset of the setup phase for the response
+  assign setup_bank = paddr[ApbAddrWidth-1:MaskBankBits];
+
   always_comb begin
     decode = '{mapped: 1'b0, writable: 1'b0};
     if (paddr[1:0] == 2'b00) begin
-      if (in_bank(paddr, AddrShadowMask)) begin
+      if (setup_bank == ShadowBank) begin
         decode = '{mapped: 1'b1, writable: 1'b1};
-      end else if (in_bank(
-              paddr, AddrActiveMask
-          ) || in_bank(
-              paddr, AddrOccupancy
-          ) || in_bank(
-              paddr, AddrHitCount
-          )) begin
+      end else if (setup_bank == ActiveBank || setup_bank == OccupancyBank ||
+                   setup_bank == HitCountBank) begin
         decode = '{mapped: 1'b1, writable: 1'b0};
       end else begin
         case (paddr)
@@ -285,11 +294,12 @@ module lnd_part_ctrl
 
   // Take writes that complete without error
   assign apb_write = access && pwrite && !pslverr_q;
+  assign bank = addr_q[ApbAddrWidth-1:MaskBankBits];
   assign bank_idx = addr_q[MaskBankBits-1:2];
-  assign in_shadow_bank = in_bank(addr_q, AddrShadowMask);
-  assign in_active_bank = in_bank(addr_q, AddrActiveMask);
-  assign in_occ_bank = in_bank(addr_q, AddrOccupancy);
-  assign in_hit_bank = in_bank(addr_q, AddrHitCount);
+  assign in_shadow_bank = (bank == ShadowBank);
+  assign in_active_bank = (bank == ActiveBank);
+  assign in_occ_bank = (bank == OccupancyBank);
+  assign in_hit_bank = (bank == HitCountBank);
   assign write_shadow = apb_write && in_shadow_bank;
   assign write_commit_ctrl = apb_write && (addr_q == AddrCommitCtrl);
   assign write_reclaim = apb_write && (addr_q == AddrShadowReclaim);
@@ -559,11 +569,6 @@ module lnd_part_ctrl
       .stats_ctrl_corr_count (corr_count),
       .stats_ctrl_occ_sum    (occ_sum)
   );
-
-  // Offset in a bank of eight per-partition registers
-  function automatic logic in_bank(logic [ApbAddrWidth-1:0] addr, logic [ApbAddrWidth-1:0] base);
-    return addr[ApbAddrWidth-1:MaskBankBits] == base[ApbAddrWidth-1:MaskBankBits];
-  endfunction
 
   // Low or high word of a line address register
   function automatic logic [ApbDataWidth-1:0] line_word(line_addr_t line_addr, logic high);
