@@ -10,10 +10,7 @@ module lnd_part_ctrl
     input  logic                           penable,
     input  logic                           pwrite,
     input  logic        [ApbAddrWidth-1:0] paddr,
-    // Write data above each register's fields is ignored
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [ApbDataWidth-1:0] pwdata,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic        [ApbDataWidth-1:0] prdata,
     output logic                           pready,
     output logic                           pslverr,
@@ -81,6 +78,14 @@ module lnd_part_ctrl
 
   // Per-partition banks span eight words
   localparam int MaskBankBits = PartIdxWidth + 2;
+  localparam logic [ApbAddrWidth-MaskBankBits-1:0] ShadowBank =
+      AddrShadowMask[ApbAddrWidth-1:MaskBankBits];
+  localparam logic [ApbAddrWidth-MaskBankBits-1:0] ActiveBank =
+      AddrActiveMask[ApbAddrWidth-1:MaskBankBits];
+  localparam logic [ApbAddrWidth-MaskBankBits-1:0] OccupancyBank =
+      AddrOccupancy[ApbAddrWidth-1:MaskBankBits];
+  localparam logic [ApbAddrWidth-MaskBankBits-1:0] HitCountBank =
+      AddrHitCount[ApbAddrWidth-1:MaskBankBits];
 
   // Constant register values
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4C4E_4459;
@@ -96,6 +101,7 @@ module lnd_part_ctrl
   localparam int EccKindLsb = 16;
 
   typedef logic [MaskBankBits-1:2] bank_idx_t;
+  typedef logic [ApbAddrWidth-1:MaskBankBits] bank_t;
   typedef logic [NumSlices-1:0][$bits(wb_err_t)-1:0] wb_err_bits_t;
   typedef logic [NumSlices-1:0][$bits(ecc_err_t)-1:0] ecc_err_bits_t;
 
@@ -147,16 +153,21 @@ module lnd_part_ctrl
 
   logic ready_q;
   logic access;
+  logic setup;
   logic apb_write;
   decode_t decode;
+  logic refuse;
+  logic [ApbAddrWidth-1:0] addr_q;
+  logic [ApbDataWidth-1:0] wdata_q;
   logic in_shadow_bank;
   logic in_active_bank;
   logic in_occ_bank;
   logic in_hit_bank;
+  bank_t setup_bank;
+  bank_t bank;
   bank_idx_t bank_idx;
-  logic refuse;
   logic [ApbDataWidth-1:0] read_value;
-  logic [ApbDataWidth-1:0] prdata_q;
+  logic read_q;
   logic pslverr_q;
   part_masks_t shadow_q;
   part_masks_t active_q;
@@ -172,9 +183,12 @@ module lnd_part_ctrl
   logic write_pf_ctrl;
   logic write_counter_ctrl;
   commit_ctrl_t commit_ctrl_wdata;
-  // The spare bit of a command write is ignored
+  // The spare bit of a command write is ignored, and a refusal reads neither the partition
+  // nor the range of a command or descriptor
   /* verilator lint_off UNUSEDSIGNAL */
+  maint_reg_t maint_setup_wdata;
   maint_reg_t maint_wdata;
+  pf_ctrl_t pf_ctrl_setup_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
   pf_ctrl_t pf_ctrl_wdata;
   counter_ctrl_t counter_ctrl_wdata;
@@ -216,23 +230,16 @@ module lnd_part_ctrl
   assign pready = ready_q;
   assign access = psel && penable && ready_q;
 
-  // Decode the offset
-  assign bank_idx = paddr[MaskBankBits-1:2];
-  assign in_shadow_bank =
-      paddr[ApbAddrWidth-1:MaskBankBits] == AddrShadowMask[ApbAddrWidth-1:MaskBankBits];
-  assign in_active_bank =
-      paddr[ApbAddrWidth-1:MaskBankBits] == AddrActiveMask[ApbAddrWidth-1:MaskBankBits];
-  assign in_occ_bank =
-      paddr[ApbAddrWidth-1:MaskBankBits] == AddrOccupancy[ApbAddrWidth-1:MaskBankBits];
-  assign in_hit_bank =
-      paddr[ApbAddrWidth-1:MaskBankBits] == AddrHitCount[ApbAddrWidth-1:MaskBankBits];
+  // Decode the offset of the setup phase for the response
+  assign setup_bank = paddr[ApbAddrWidth-1:MaskBankBits];
 
   always_comb begin
     decode = '{mapped: 1'b0, writable: 1'b0};
     if (paddr[1:0] == 2'b00) begin
-      if (in_shadow_bank) begin
+      if (setup_bank == ShadowBank) begin
         decode = '{mapped: 1'b1, writable: 1'b1};
-      end else if (in_active_bank || in_occ_bank || in_hit_bank) begin
+      end else if (setup_bank == ActiveBank || setup_bank == OccupancyBank ||
+                   setup_bank == HitCountBank) begin
         decode = '{mapped: 1'b1, writable: 1'b0};
       end else begin
         case (paddr)
@@ -255,33 +262,56 @@ module lnd_part_ctrl
 
   // Refuse a command while the engine is busy, or about to be with the
   // reclaim of this cycle's commit, and a descriptor while the queue is full.
-  // The refusal is decided in the cycle before the access completes, like
-  // the read data, so that pslverr comes from a flop.
-  assign maint_wdata   = maint_reg_t'(pwdata[$bits(maint_reg_t)-1:0]);
-  assign pf_ctrl_wdata = pf_ctrl_t'(pwdata[$bits(pf_ctrl_t)-1:0]);
+  // The refusal is decided in the cycle before the access completes, so that
+  // pslverr comes from a flop.
+  assign maint_setup_wdata   = maint_reg_t'(pwdata[$bits(maint_reg_t)-1:0]);
+  assign pf_ctrl_setup_wdata = pf_ctrl_t'(pwdata[$bits(pf_ctrl_t)-1:0]);
 
   always_comb begin
     refuse = 1'b0;
     if (pwrite && paddr == AddrMaintCmd) begin
-      refuse = maint_ctrl_busy || reclaim_fire || !(maint_wdata.clean || maint_wdata.invalidate);
+      refuse = maint_ctrl_busy || reclaim_fire ||
+          !(maint_setup_wdata.clean || maint_setup_wdata.invalidate);
     end else if (pwrite && paddr == AddrPfCtrl) begin
-      refuse = stash_ctrl_full || pf_ctrl_wdata.lines == '0;
+      refuse = stash_ctrl_full || pf_ctrl_setup_wdata.lines == '0;
+    end
+  end
+
+  // Register the address and write data in the setup phase. The write decode, the read
+  // select and every payload then start from flops, and only the access strobe comes from
+  // the bus in the completing cycle.
+  assign setup = psel && !access;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_q  <= '0;
+      wdata_q <= '0;
+    end else if (setup) begin
+      addr_q  <= paddr;
+      wdata_q <= pwdata;
     end
   end
 
   // Take writes that complete without error
   assign apb_write = access && pwrite && !pslverr_q;
-  assign write_shadow = apb_write
-      && (paddr[ApbAddrWidth-1:MaskBankBits] == AddrShadowMask[ApbAddrWidth-1:MaskBankBits]);
-  assign write_commit_ctrl = apb_write && (paddr == AddrCommitCtrl);
-  assign write_reclaim = apb_write && (paddr == AddrShadowReclaim);
-  assign write_irq_status = apb_write && (paddr == AddrIrqStatus);
-  assign write_irq_enable = apb_write && (paddr == AddrIrqEnable);
-  assign write_maint_cmd = apb_write && (paddr == AddrMaintCmd);
-  assign write_pf_ctrl = apb_write && (paddr == AddrPfCtrl);
-  assign write_counter_ctrl = apb_write && (paddr == AddrCounterCtrl);
-  assign commit_ctrl_wdata = commit_ctrl_t'(pwdata[$bits(commit_ctrl_t)-1:0]);
-  assign counter_ctrl_wdata = counter_ctrl_t'(pwdata[$bits(counter_ctrl_t)-1:0]);
+  assign bank = addr_q[ApbAddrWidth-1:MaskBankBits];
+  assign bank_idx = addr_q[MaskBankBits-1:2];
+  assign in_shadow_bank = (bank == ShadowBank);
+  assign in_active_bank = (bank == ActiveBank);
+  assign in_occ_bank = (bank == OccupancyBank);
+  assign in_hit_bank = (bank == HitCountBank);
+  assign write_shadow = apb_write && in_shadow_bank;
+  assign write_commit_ctrl = apb_write && (addr_q == AddrCommitCtrl);
+  assign write_reclaim = apb_write && (addr_q == AddrShadowReclaim);
+  assign write_irq_status = apb_write && (addr_q == AddrIrqStatus);
+  assign write_irq_enable = apb_write && (addr_q == AddrIrqEnable);
+  assign write_maint_cmd = apb_write && (addr_q == AddrMaintCmd);
+  assign write_pf_ctrl = apb_write && (addr_q == AddrPfCtrl);
+  assign write_counter_ctrl = apb_write && (addr_q == AddrCounterCtrl);
+  assign commit_ctrl_wdata = commit_ctrl_t'(wdata_q[$bits(commit_ctrl_t)-1:0]);
+  assign counter_ctrl_wdata = counter_ctrl_t'(wdata_q[$bits(counter_ctrl_t)-1:0]);
+  assign maint_wdata = maint_reg_t'(wdata_q[$bits(maint_reg_t)-1:0]);
+  assign pf_ctrl_wdata = pf_ctrl_t'(wdata_q[$bits(pf_ctrl_t)-1:0]);
 
   // Select the read data
   assign block_status = '{
@@ -302,7 +332,7 @@ module lnd_part_ctrl
     end else if (in_hit_bank) begin
       read_value = hit_count[bank_idx];
     end else begin
-      case (paddr)
+      case (addr_q)
         AddrId: read_value = IdValue;
         AddrVersion: read_value = VersionValue;
         AddrStatus: read_value[$bits(status_t)-1:0] = block_status;
@@ -333,19 +363,20 @@ module lnd_part_ctrl
     end
   end
 
-  // The response is registered in the cycles before the access completes, so
-  // prdata and pslverr come straight from flops.
+  // Decide the response in the cycles before the access completes. The read data is selected
+  // by the registered address in the completing cycle, so pslverr comes from a flop and prdata
+  // from a multiplexer of flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prdata_q  <= '0;
+      read_q    <= 1'b0;
       pslverr_q <= 1'b0;
     end else begin
-      prdata_q  <= (psel && !access && !pwrite && decode.mapped) ? read_value : '0;
-      pslverr_q <= psel && !access && (!(decode.mapped && (decode.writable || !pwrite)) || refuse);
+      read_q    <= setup && !pwrite && decode.mapped;
+      pslverr_q <= setup && (!(decode.mapped && (decode.writable || !pwrite)) || refuse);
     end
   end
 
-  assign prdata  = prdata_q;
+  assign prdata  = read_q ? read_value : '0;
   assign pslverr = pslverr_q;
 
   // Write the shadow masks and reclaim bits
@@ -353,7 +384,7 @@ module lnd_part_ctrl
     if (!rst_n) begin
       shadow_q <= part_masks_t'({NumParts{MaskReset}});
     end else if (write_shadow) begin
-      shadow_q[bank_idx] <= pwdata[NumWays-1:0];
+      shadow_q[bank_idx] <= wdata_q[NumWays-1:0];
     end
   end
 
@@ -361,7 +392,7 @@ module lnd_part_ctrl
     if (!rst_n) begin
       reclaim_q <= '0;
     end else if (write_reclaim) begin
-      reclaim_q <= pwdata[NumParts-1:0];
+      reclaim_q <= wdata_q[NumParts-1:0];
     end
   end
 
@@ -430,9 +461,13 @@ module lnd_part_ctrl
       maint_hi_q <= '0;
       pf_base_q  <= '0;
     end else if (apb_write) begin
-      maint_lo_q <= line_write(maint_lo_q, paddr == AddrMaintLoLo, paddr == AddrMaintLoHi, pwdata);
-      maint_hi_q <= line_write(maint_hi_q, paddr == AddrMaintHiLo, paddr == AddrMaintHiHi, pwdata);
-      pf_base_q  <= line_write(pf_base_q, paddr == AddrPfBaseLo, paddr == AddrPfBaseHi, pwdata);
+      maint_lo_q <= line_write(
+          maint_lo_q, addr_q == AddrMaintLoLo, addr_q == AddrMaintLoHi, wdata_q
+      );
+      maint_hi_q <= line_write(
+          maint_hi_q, addr_q == AddrMaintHiLo, addr_q == AddrMaintHiHi, wdata_q
+      );
+      pf_base_q <= line_write(pf_base_q, addr_q == AddrPfBaseLo, addr_q == AddrPfBaseHi, wdata_q);
     end
   end
 
@@ -467,9 +502,9 @@ module lnd_part_ctrl
           wb_err: wb_err_any,
           commit_done: commit
       };
-  assign status_clear = write_irq_status ? irq_bits_t'(pwdata[$bits(irq_bits_t)-1:0]) : '0;
+  assign status_clear = write_irq_status ? irq_bits_t'(wdata_q[$bits(irq_bits_t)-1:0]) : '0;
   assign status_next = status_set | (status_q & ~status_clear);
-  assign enable_next = write_irq_enable ? irq_bits_t'(pwdata[$bits(irq_bits_t)-1:0]) : enable_q;
+  assign enable_next = write_irq_enable ? irq_bits_t'(wdata_q[$bits(irq_bits_t)-1:0]) : enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
