@@ -1,6 +1,7 @@
 -f rtl/macros.f
 -f rtl/lnd_llc.f
 -f dv/chk/lnd_chk.f
+-f dv/cov/lnd_cov.f
 dv/model/lnd_ref_model_pkg.sv
 dv/bfm/lnd_axi_mem_bfm.sv
 dv/bfm/lnd_axi_master_bfm.sv

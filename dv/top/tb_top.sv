@@ -1139,6 +1139,7 @@ module tb_top #(
   `include "tb_top_maint_tests.svh"
   `include "tb_top_stash_tests.svh"
   `include "tb_top_tests.svh"
+  `include "tb_top_cover_tests.svh"
 
   // Test selection and summary. Reset falls just after time zero, so that asynchronous resets see
   // an edge whatever state the flops start in.
@@ -1187,7 +1188,11 @@ module tb_top #(
     wait_ports_open();
     progress("ports open");
 
-    run_test(test_name);
+    begin
+      bit found;
+      run_cover_test(test_name, found);
+      if (!found) run_test(test_name);
+    end
 
     // Closing checks
     wait_quiet();

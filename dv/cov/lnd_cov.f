@@ -1,0 +1,2 @@
+dv/cov/lnd_llc_cov.sv
+dv/cov/lnd_cov_bind.sv

@@ -1,0 +1,186 @@
+// Cover point tests
+
+// More requests per slice than MSHRs and eviction entries
+localparam int CoverMissesPerSlice = NumMshrs + 8;
+localparam int CoverWritesPerSlice = NumEvict + 8;
+
+// Hold or release the address channels of every memory model
+function automatic void cover_hold_memory(bit hold_ar, bit hold_aw);
+  lnd_mem_cfg cfg;
+  for (int s = 0; s < NumSlices; s++) begin
+    cfg = mem_cfg(s);
+    cfg.ar_stall_permille = hold_ar ? 1000 : 0;
+    cfg.aw_stall_permille = hold_aw ? 1000 : 0;
+  end
+endfunction
+
+// Wait for every handle of every port and release it
+task automatic cover_wait_handles(ref int handles[NumPorts][$]);
+  for (int port = 0; port < NumPorts; port++) begin
+    foreach (handles[port][index]) begin
+      port_wait(port, handles[port][index]);
+      port_release(port, handles[port][index]);
+    end
+  end
+endtask
+
+// Fill every MSHR of every slice with read misses while the fills are held, then fill every
+// eviction entry with writes around the cache while the write-backs are held
+task automatic test_cover_pools();
+  part_masks_t masks;
+  int handles[NumPorts][$];
+  line_addr_t written[$];
+  int parts[$];
+  bit writes[$];
+  int unsigned reads_before;
+  int unsigned writes_before;
+  int request;
+  masks = '1;
+  masks[PartEmpty] = '0;
+  commit_masks(masks, 1'b0);
+
+  // Read misses on distinct lines of every slice, spread over the ports
+  cover_hold_memory(1'b1, 1'b0);
+  reads_before = dram_ar_total;
+  request = 0;
+  for (int index = 0; index < CoverMissesPerSlice; index++) begin
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      int port;
+      port = request % NumPorts;
+      handles[port].push_back(port_request(
+                              port,
+                              1'b0,
+                              request % 16,
+                              line_address(
+                                  slice, index % SetsPerSlice, 900 + index / SetsPerSlice
+                              ),
+                              1,
+                              5,
+                              BurstIncr,
+                              PartAll
+                              ));
+      request++;
+    end
+  end
+  repeat (800) @(posedge clk);
+  check(dram_ar_total == reads_before, "no fill passed the held read address channels");
+  progress("cover_pools: misses held");
+  cover_hold_memory(1'b0, 1'b0);
+  cover_wait_handles(handles);
+  check(dram_ar_total - reads_before == NumSlices * CoverMissesPerSlice, $sformatf(
+        "every miss fetched its line once, %0d fills for %0d lines",
+        dram_ar_total - reads_before,
+        NumSlices * CoverMissesPerSlice
+        ));
+  wait_quiet();
+
+  // Whole-line writes around the cache, from a partition with an empty mask
+  cover_hold_memory(1'b0, 1'b1);
+  writes_before = dram_aw_total;
+  request = 0;
+  for (int port = 0; port < NumPorts; port++) handles[port].delete();
+  for (int index = 0; index < CoverWritesPerSlice; index++) begin
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      logic [AddrWidth-1:0] address;
+      int port;
+      port = request % NumPorts;
+      address = line_address(slice, index % SetsPerSlice, 950 + index / SetsPerSlice);
+      written.push_back(line_of(address));
+      parts.push_back(PartEmpty);
+      writes.push_back(1'b0);
+      handles[port].push_back(
+          port_request(
+          port, 1'b1, request % 16, address, 1, 5, BurstIncr, PartEmpty, 1'b1, random_line(), '1));
+      request++;
+    end
+  end
+  repeat (800) @(posedge clk);
+  check(dram_aw_total == writes_before, "no write passed the held write address channels");
+  progress("cover_pools: writes held");
+  cover_hold_memory(1'b0, 1'b0);
+  cover_wait_handles(handles);
+  wait_quiet();
+  check(dram_aw_total - writes_before == NumSlices * CoverWritesPerSlice, $sformatf(
+        "every write around the cache reached DRAM once, %0d writes for %0d lines",
+        dram_aw_total - writes_before,
+        NumSlices * CoverWritesPerSlice
+        ));
+
+  // Read the written lines back from DRAM
+  maint_issue(written, parts, writes);
+  progress("cover_pools: done");
+endtask
+
+// Commit three times while a clean of one partition walks: once with its mask unchanged, once
+// grown and once shrunk. Held write-backs keep the walk running across the commits.
+task automatic test_cover_commit_walk();
+  part_masks_t masks;
+  line_addr_t lines[$];
+  int parts[$];
+  bit writes[$];
+  maint_snap_t prior[$];
+  longint accept;
+  longint done;
+  int dirty_lines;
+  int still_dirty;
+  int mismatches;
+  masks = maint_masks();
+  maint_begin(masks);
+
+  // Eight written lines of the partition in every set of every slice
+  for (int set = 0; set < SetsPerSlice; set++) begin
+    maint_add_lines(lines, parts, writes, set, 31000, MaintPart, 8, 8);
+  end
+  maint_issue(lines, parts, writes);
+  dirty_lines = 0;
+  foreach (lines[index]) begin
+    prior.push_back(maint_snap(lines[index]));
+    if (prior[index].dirty) dirty_lines++;
+  end
+  check(dirty_lines > NumSlices * NumEvict, $sformatf(
+        "%0d dirty lines of the partition, more than the eviction entries", dirty_lines));
+
+  // Clean the partition with the write-backs held, and commit three times
+  cover_hold_memory(1'b0, 1'b1);
+  maint_start(maint_word(MaintClean, 1'b0, MaintPart), accept);
+  repeat (200) @(posedge clk);
+  maint_expect_busy(1'b1, "clean held by its write-backs");
+  masks[MaintOther] = 16'hF000;
+  commit_masks(masks, 1'b0);
+  maint_expect_busy(1'b1, "after a commit that keeps the mask");
+  masks[MaintPart] = 16'h0FFF;
+  commit_masks(masks, 1'b0);
+  maint_expect_busy(1'b1, "after a commit that grows the mask");
+  masks[MaintPart] = 16'h000F;
+  commit_masks(masks, 1'b0);
+  maint_expect_busy(1'b1, "after a commit that shrinks the mask");
+  progress("cover_commit_walk: three commits during the walk");
+
+  // Release the write-backs; every line dirty at the start is clean and in DRAM
+  cover_hold_memory(1'b0, 1'b0);
+  maint_wait_irq(40000 + 40 * SetsPerSlice, done);
+  maint_expect_status(MaintIrqDone, MaintIrqErr | MaintIrqReclaim, "clean across three commits");
+  wait_quiet();
+  still_dirty = 0;
+  mismatches  = 0;
+  foreach (prior[index]) begin
+    if (!prior[index].dirty) continue;
+    if (u_cache_probe.line_dirty(prior[index].line)) still_dirty++;
+    if (maint_dram_mismatch(prior[index].line) != 0) mismatches++;
+  end
+  check(still_dirty == 0, $sformatf(
+        "%0d lines dirty at the start of the clean still dirty", still_dirty));
+  check(mismatches == 0, $sformatf("%0d cleaned lines differ in DRAM from the model", mismatches));
+  $display("cover_commit_walk: %0d dirty lines cleaned in %0d cycles", dirty_lines, done - accept);
+  maint_read_back(lines);
+  progress("cover_commit_walk: done");
+endtask
+
+task automatic run_cover_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "cover_pools": test_cover_pools();
+    "cover_commit_walk": test_cover_commit_walk();
+    default: found = 1'b0;
+  endcase
+endtask
