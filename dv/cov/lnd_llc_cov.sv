@@ -130,12 +130,9 @@ module lnd_llc_cov
   } prefill_e;
 
   // Maintenance commands
-  covergroup cg_maint_cmd with function sample (logic invalidate, logic clean, logic by_range);
-    cp_kind: coverpoint {
-      invalidate, clean
-    } {
-      bins clean = {2'b01}; bins invalidate = {2'b10}; bins both = {2'b11};
-    }
+  // Maintenance commands by kind and scope
+  covergroup cg_maint_cmd with function sample (logic [1:0] kind, logic by_range);
+    cp_kind: coverpoint kind {bins clean = {2'b01}; bins invalidate = {2'b10}; bins both = {2'b11};}
     cp_scope: coverpoint by_range {bins by_part = {1'b0}; bins by_range = {1'b1};}
     kind_x_scope: cross cp_kind, cp_scope;
   endgroup
@@ -329,7 +326,7 @@ module lnd_llc_cov
 
       // Sample the command and partition events
       if (maint_start && (maint_cmd.match != MatchReclaim)) begin
-        maint_cmd_cg.sample(maint_cmd.invalidate, maint_cmd.clean, maint_cmd.match == MatchRange);
+        maint_cmd_cg.sample({maint_cmd.invalidate, maint_cmd.clean}, maint_cmd.match == MatchRange);
       end
       if (commit && maint_walking && (maint_cmd.match == MatchPart)) begin
         commit_walk_cg.sample(change_of(active_masks[maint_cmd.part], shadow_masks[maint_cmd.part]

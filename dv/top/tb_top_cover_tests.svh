@@ -17,7 +17,7 @@ endfunction
 // Wait for every handle of every port and release it
 task automatic cover_wait_handles(ref int handles[NumPorts][$]);
   for (int port = 0; port < NumPorts; port++) begin
-    foreach (handles[port][index]) begin
+    for (int index = 0; index < handles[port].size(); index++) begin
       port_wait(port, handles[port][index]);
       port_release(port, handles[port][index]);
     end
@@ -176,11 +176,84 @@ task automatic test_cover_commit_walk();
   progress("cover_commit_walk: done");
 endtask
 
+// Clean and then invalidate one partition while every port streams single-beat hits to another
+// partition in the same sets, so that the walk slot is taken by its one-in-four cap
+task automatic test_cover_walk_cap();
+  part_masks_t masks;
+  line_addr_t lines[$];
+  int parts[$];
+  bit writes[$];
+  logic [AddrWidth-1:0] hits[$];
+  logic [AddrWidth-1:0] share[NumPorts][$];
+  logic [1:0] ops[2];
+  int mismatches;
+  masks = maint_masks();
+  maint_begin(masks);
+
+  // Four written lines of the partition and four lines of partition 0 in every set
+  for (int set = 0; set < SetsPerSlice; set++) begin
+    maint_add_lines(lines, parts, writes, set, 32000, MaintPart, 4, 4);
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      for (int tag = 0; tag < 4; tag++) begin
+        hits.push_back(line_address(slice, set, 32100 + tag));
+        share[hits.size()%NumPorts].push_back(line_address(slice, set, 32100 + tag));
+      end
+    end
+  end
+  maint_issue(lines, parts, writes);
+  masters_timing(0, 100, 0);
+  fork
+    prewarm(0, share[0]);
+    prewarm(1, share[1]);
+    prewarm(2, share[2]);
+    prewarm(3, share[3]);
+  join
+  wait_quiet();
+  progress("cover_walk_cap: lines in place");
+
+  // Run the two commands under the hit streams
+  ops = '{MaintClean, MaintInvalidate};
+  maint_running = 1'b1;
+  fork
+    while (maint_running) hit_stream(0, 200, hits);
+    while (maint_running) hit_stream(1, 200, hits);
+    while (maint_running) hit_stream(2, 200, hits);
+    while (maint_running) hit_stream(3, 200, hits);
+    begin
+      repeat (300) @(posedge clk);
+      foreach (ops[index]) begin
+        longint accept;
+        longint done;
+        maint_start(maint_word(ops[index], 1'b0, MaintPart), accept);
+        maint_wait_irq(40000, done);
+        maint_expect_status(MaintIrqDone, MaintIrqErr | MaintIrqReclaim, maint_name(ops[index], 1'b0
+                            ));
+        $display("cover_walk_cap: %s done %0d cycles after the command", maint_name(
+                 ops[index], 1'b0), done - accept);
+      end
+      maint_running = 1'b0;
+    end
+  join
+  wait_quiet();
+
+  // The partition is gone and DRAM holds its data
+  check(u_cache_probe.owned_count(MaintPart) == 0, $sformatf(
+        "the partition owns %0d lines after its invalidation", u_cache_probe.owned_count(MaintPart)
+        ));
+  mismatches = 0;
+  foreach (lines[index]) if (maint_dram_mismatch(lines[index]) != 0) mismatches++;
+  check(mismatches == 0, $sformatf(
+        "%0d lines of the partition differ in DRAM from the model", mismatches));
+  maint_read_back(lines);
+  progress("cover_walk_cap: done");
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "cover_pools": test_cover_pools();
     "cover_commit_walk": test_cover_commit_walk();
+    "cover_walk_cap": test_cover_walk_cap();
     default: found = 1'b0;
   endcase
 endtask
