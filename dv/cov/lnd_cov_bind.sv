@@ -43,6 +43,12 @@ bind lnd_llc lnd_llc_cov u_lnd_llc_cov (
       g_slice[1].u_slice.u_tag_pipe.u_issue.u_arb.port_any,
       g_slice[0].u_slice.u_tag_pipe.u_issue.u_arb.port_any
     }),
+    .prefill_unsent({
+      u_stash.take[3] && !(|u_stash.cursor_mask[3]),
+      u_stash.take[2] && !(|u_stash.cursor_mask[2]),
+      u_stash.take[1] && !(|u_stash.cursor_mask[1]),
+      u_stash.take[0] && !(|u_stash.cursor_mask[0])
+    }),
     .prefill_s1({
       g_slice[3].u_slice.u_tag_pipe.u_decide.prefill_s1,
       g_slice[2].u_slice.u_tag_pipe.u_decide.prefill_s1,
@@ -60,12 +66,6 @@ bind lnd_llc lnd_llc_cov u_lnd_llc_cov (
       g_slice[2].u_slice.u_tag_pipe.u_decide.mshr_hit_s1,
       g_slice[1].u_slice.u_tag_pipe.u_decide.mshr_hit_s1,
       g_slice[0].u_slice.u_tag_pipe.u_decide.mshr_hit_s1
-    }),
-    .allocating_s1({
-      g_slice[3].u_slice.u_tag_pipe.u_decide.allocating_s1,
-      g_slice[2].u_slice.u_tag_pipe.u_decide.allocating_s1,
-      g_slice[1].u_slice.u_tag_pipe.u_decide.allocating_s1,
-      g_slice[0].u_slice.u_tag_pipe.u_decide.allocating_s1
     }),
     .port_s2({
       g_slice[3].u_slice.u_tag_pipe.u_decide.is_port_s2,

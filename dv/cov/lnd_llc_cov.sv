@@ -27,11 +27,11 @@ module lnd_llc_cov
     input logic [NumSlices-1:0]                      walk_urgent,
     input logic [NumSlices-1:0]                      port_waiting,
 
-    // prefill slots at S1
+    // prefill lines finished unsent for an empty mask, and prefill slots at S1
+    input logic [NumSlices-1:0] prefill_unsent,
     input logic [NumSlices-1:0] prefill_s1,
     input logic [NumSlices-1:0] hit_s1,
     input logic [NumSlices-1:0] mshr_hit_s1,
-    input logic [NumSlices-1:0] allocating_s1,
 
     // decisions at S2
     input logic      [NumSlices-1:0]               port_s2,
@@ -129,7 +129,6 @@ module lnd_llc_cov
     PrefillEmpty
   } prefill_e;
 
-  // Maintenance commands
   // Maintenance commands by kind and scope
   covergroup cg_maint_cmd with function sample (logic [1:0] kind, logic by_range);
     cp_kind: coverpoint kind {bins clean = {2'b01}; bins invalidate = {2'b10}; bins both = {2'b11};}
@@ -355,13 +354,14 @@ module lnd_llc_cov
         end
 
         // Sort the prefill lines
+        if (prefill_unsent[slice]) begin
+          prefill_cg.sample(PrefillEmpty);
+        end
         if (prefill_s1[slice]) begin
           if (hit_s1[slice]) begin
             prefill_cg.sample(PrefillHit);
           end else if (mshr_hit_s1[slice]) begin
             prefill_cg.sample(PrefillMerge);
-          end else if (!allocating_s1[slice]) begin
-            prefill_cg.sample(PrefillEmpty);
           end else begin
             prefill_cg.sample(PrefillMiss);
           end

@@ -248,12 +248,69 @@ task automatic test_cover_walk_cap();
   progress("cover_walk_cap: done");
 endtask
 
+// A dirty line of a one-way partition is evicted by a miss of its set while its write-back is
+// held. Another partition then reads it, which copies it from the eviction buffer, and a
+// partial write of another port to the line follows a few cycles later.
+task automatic test_cover_evict_copy();
+  part_masks_t masks;
+  int copies;
+  masks = '1;
+  masks[PartOne] = 16'h0001;
+  masks[PartEmpty] = 16'h0000;
+  commit_masks(masks, 1'b0);
+  copies = 0;
+  for (int round = 0; round < 8; round++) begin
+    logic [AddrWidth-1:0] victim;
+    logic [AddrWidth-1:0] other;
+    logic [2*DataWidth-1:0] data;
+    logic [1:0] resp;
+    int handles[3];
+    int unsigned reads_before;
+    int slice;
+    slice  = round % NumSlices;
+    victim = line_address(slice, 5, 7000 + 2 * round);
+    other  = line_address(slice, 5, 7001 + 2 * round);
+    line_write(0, victim, PartOne, random_line(), '1, resp);
+    wait_quiet();
+
+    // Evict the victim into the eviction buffer with its write-back held
+    cover_hold_memory(1'b0, 1'b1);
+    port_submit(0, 1'b0, 1, other, 1, 5, BurstIncr, PartOne, handles[0]);
+    repeat (20) @(posedge clk);
+    reads_before = dram.reads_of(line_of(victim));
+
+    // Read it through partition 0 and write part of it from another port
+    fork
+      port_submit(1, 1'b0, 2, victim, 1, 5, BurstIncr, PartAll, handles[1]);
+      begin
+        repeat (2 + round % 4) @(posedge clk);
+        port_submit(2, 1'b1, 3, victim + 40'h10, 0, 3, BurstIncr, PartAll, handles[2]);
+      end
+    join
+    repeat (200) @(posedge clk);
+    if (dram.reads_of(line_of(victim)) == reads_before) copies++;
+    cover_hold_memory(1'b0, 1'b0);
+    for (int port = 0; port < 3; port++) begin
+      port_wait(port, handles[port]);
+      port_release(port, handles[port]);
+    end
+    wait_quiet();
+    line_read(3, victim, PartEmpty, data, resp);
+    check(resp == RespOkay, $sformatf("round %0d: victim reads back OKAY", round));
+  end
+  $display("cover_evict_copy: %0d of 8 reads served without a DRAM read", copies);
+  check(copies == 8, $sformatf(
+        "every read of an evicted line took it from the eviction buffer, %0d of 8", copies));
+  progress("cover_evict_copy: done");
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "cover_pools": test_cover_pools();
     "cover_commit_walk": test_cover_commit_walk();
     "cover_walk_cap": test_cover_walk_cap();
+    "cover_evict_copy": test_cover_evict_copy();
     default: found = 1'b0;
   endcase
 endtask
