@@ -147,3 +147,107 @@ Maintenance, prefill, errors and counters
    * - Top-level tests ``top_maint_*``, ``top_prefill_*``, ``top_ecc_*``,
        ``top_counters``, ``top_rready_hold``, ``top_fairness``
      - Listed in ``dv/top/README.rst``
+
+Cover points
+------------
+
+The cover points are SystemVerilog covergroups in ``dv/cov/lnd_llc_cov.sv``,
+which is bound once into ``lnd_llc`` and samples signals inside the slices,
+the crossbar, the maintenance and stash engines and partition control. It is
+part of ``dv/top/tb_top.f``, so every top-level test runs it under the
+simulator and under Verilator (``--coverage-user``). Verilator writes each bin
+to its coverage data with the covergroup, coverpoint and bin name in its
+``h`` field (``cg_prefill.cp_outcome.merge``; a cross bin reads
+``cg_pools.slice_x_mshr.slice0_x_mshr_32``). Because that name carries no
+instance path, a covergroup must not be placed in a module that is bound more
+than once.
+
+``dv/coverage/check_points.py`` takes the merged coverage data of
+``make coverage`` and the list of required bins in
+``dv/coverage/cover_points.tsv``, prints every bin with its count, and fails
+if a bin is missed or absent, or if a line of either file cannot be read.
+Results must be read from the coverage data, because ``get_coverage()``
+returns 0 in Verilator 5.052.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Bins
+     - Tests seen to hit it
+   * - Maintenance command kinds
+     - Clean, invalidate, and both, each by partition and by range
+     - ``top_maint_ops``, ``top_maint_traffic``
+   * - Commit during a walk
+     - The walked partition's mask shrinks, grows or is unchanged
+     - ``top_cover_commit_walk``; ``top_maint_shrink`` (shrink),
+       ``top_maint_reclaim`` (unchanged)
+   * - Reclaim merged over two commits
+     - A reclaim that joins one queued by an earlier commit
+     - ``top_maint_reclaim``
+   * - Eviction-buffer read while written
+     - A read copied from the eviction buffer, with a write of another
+       port to the line within 64 cycles
+     - ``top_cover_evict_copy``, ``top_dram_errors``
+   * - Consume-once read
+     - On a clean line, a dirty line, and merged behind a pending write
+     - ``top_random``, ``top_consume_race``, ``top_prefill``
+   * - Stash full-line write
+     - Hit, and miss allocated without a fill
+     - ``top_random``, ``top_maint_reclaim``, ``top_prefill``
+   * - Prefill line outcome
+     - Hit, merge into an open MSHR, miss, and empty mask (finished by the
+       stash engine without a lookup)
+     - ``top_prefill`` (hit, merge, miss), ``top_prefill_queue``,
+       ``top_prefill_error`` (miss, empty mask)
+   * - Double-bit error
+     - On a read, a write-back and a read-modify-write
+     - ``top_ecc``
+   * - Error sources
+     - DRAM fill SLVERR and DECERR, write-back SLVERR and DECERR, reads and
+       writes of a failed fill, double-bit read and partial write, RRESP and
+       BRESP SLVERR at the ports, and PSLVERR for a misaligned, reserved or
+       read-only access, ``MAINT_CMD`` while busy, and ``PF_CTRL`` full or
+       with ``LINES`` zero
+     - ``top_dram_errors``, ``top_wb_error``, ``top_ecc``, ``top_regs``,
+       ``top_maint_busy``, ``top_maint_reclaim``, ``top_prefill_queue``,
+       except the two DECERR bins
+   * - Response queue full
+     - A slice's response queue to each port full
+     - None
+   * - Pool counts
+     - Every slice at 0, 31 and 32 MSHRs in use, and 0 and 32 eviction
+       entries in use
+     - ``top_cover_pools``, ``top_cover_commit_walk``, ``top_maint_traffic``
+   * - Walk slot cap
+     - Every slice's walk slot granted by its one-in-four cap while a port
+       queue waits
+     - ``top_cover_walk_cap``; ``top_maint_traffic`` (slices 1 to 3)
+
+The hits in this table were seen in simulator runs of the 16-set tests named
+in it, with every sample call of the covergroups counted. The memory model
+answers errors with SLVERR only, so no test reaches the two DECERR bins, and
+no test has filled a response queue. These bins stay missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_cover_pools``
+     - With the read and then the write address channels of the memory held,
+       40 read misses and then 40 whole-line writes around the cache in every
+       slice: every miss fetches its line once, every write reaches DRAM once,
+       and the lines read back right
+   * - ``top_cover_commit_walk``
+     - A clean by partition whose write-backs are held, across commits that
+       keep, grow and shrink the partition's mask: every line dirty at the
+       start is clean and in DRAM afterwards
+   * - ``top_cover_walk_cap``
+     - A clean and an invalidate of one partition while every port streams
+       single-beat hits to another partition: both finish, the partition owns
+       no line, and DRAM holds its data
+   * - ``top_cover_evict_copy``
+     - A read from another partition of a dirty line held in the eviction
+       buffer, with a partial write of another port a few cycles later: the
+       read takes the line without a DRAM read, and the line reads back right
