@@ -11,7 +11,8 @@ from pathlib import Path
 
 POINTS_DEFAULT = Path(__file__).resolve().parent / "cover_points.tsv"
 HEADER = "# SystemC::Coverage-3"
-ENTRY = re.compile(r"^C '(?P<key>[^']*)' (?P<count>\d+)$")
+# A key may hold quotes, so the match runs to the last one
+ENTRY = re.compile(r"^C '(?P<key>.*)' (?P<count>\d+)$")
 
 
 def fail(message):
