@@ -188,13 +188,15 @@ returns 0 in Verilator 5.052.
    * - Eviction-buffer read while written
      - A read copied from the eviction buffer, with a write of another
        port to the line within 64 cycles
-     - ``top_cover_evict_copy``, ``top_dram_errors``
+     - ``top_cover_evict_copy``, ``top_commit_traffic``, ``top_random_init``
    * - Consume-once read
      - On a clean line, a dirty line, and merged behind a pending write
-     - ``top_random``, ``top_consume_race``, ``top_prefill``
+     - ``top_random``, ``top_random_init``, ``top_consume_race``,
+       ``top_prefill``
    * - Stash full-line write
      - Hit, and miss allocated without a fill
-     - ``top_random``, ``top_maint_reclaim``, ``top_prefill``
+     - ``top_random``, ``top_random_init``, ``top_maint_reclaim``,
+       ``top_prefill``
    * - Prefill line outcome
      - Hit, merge into an open MSHR, miss, and empty mask (finished by the
        stash engine without a lookup)
@@ -218,16 +220,17 @@ returns 0 in Verilator 5.052.
    * - Pool counts
      - Every slice at 0, 31 and 32 MSHRs in use, and 0 and 32 eviction
        entries in use
-     - ``top_cover_pools``, ``top_cover_commit_walk``, ``top_maint_traffic``
+     - ``top_cover_pools``, ``top_cover_commit_walk``, ``top_cover_walk_cap``,
+       ``top_maint_traffic``
    * - Walk slot cap
      - Every slice's walk slot granted by its one-in-four cap while a port
        queue waits
-     - ``top_cover_walk_cap``; ``top_maint_traffic`` (slices 1 to 3)
+     - ``top_cover_walk_cap``, ``top_maint_traffic``
 
-The hits in this table were seen in simulator runs of the 16-set tests named
-in it, with every sample call of the covergroups counted. The memory model
-answers errors with SLVERR only, so no test reaches the two DECERR bins, and
-no test has filled a response queue. These bins stay missed.
+The tests in this table hit the bins in the Verilator coverage data of the
+16-set top-level tests. The memory model answers errors with SLVERR only, so
+no test reaches the two DECERR bins. No test has filled a response queue. These
+six bins stay missed.
 
 .. list-table::
    :header-rows: 1
