@@ -1140,6 +1140,7 @@ module tb_top #(
   `include "tb_top_stash_tests.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_spec_tests.svh"
+  `include "tb_top_cover_tests.svh"
 
   // Test selection and summary. Reset falls just after time zero, so that asynchronous resets see
   // an edge whatever state the flops start in.
@@ -1191,6 +1192,7 @@ module tb_top #(
     begin
       bit found;
       run_spec_test(test_name, found);
+      if (!found) run_cover_test(test_name, found);
       if (!found) run_test(test_name);
     end
 
