@@ -6,6 +6,10 @@ SIM_SEED_OPT ?= --seed
 SIM_PARAM_OPT ?= -G
 SIM_RANDOM_INIT_OPT ?= --two-state=random:1 --two-state-module lnd_llc
 
+# Status file of a run, whose first word tells a refused source from a failed run
+SIM_STATUS_OPT ?= --status
+SIM_REFUSED_WORD ?= refused
+
 # Elaboration check: no latch, loop, undriven or multiply driven net. The RAM macro models
 # declare the macros' ports and are trusted, not checked.
 ELAB_CMD ?= gatesyn lint --rules chip --no-latches $(addprefix --ours ,$(shell cat rtl/macros.f))
