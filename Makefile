@@ -3,7 +3,7 @@
 include tools/tools.mk
 
 export TMPDIR := /tmp
-export SIM_CMD SIM_SEED_OPT SIM_PARAM_OPT SIM_RANDOM_INIT_OPT
+export SIM_CMD SIM_SEED_OPT SIM_PARAM_OPT SIM_RANDOM_INIT_OPT SIM_STATUS_OPT SIM_REFUSED_WORD
 
 TOP := lnd_llc
 RTL_FILES := rtl/lnd_llc.f
@@ -19,7 +19,7 @@ VERILATOR_LINT := verilator -Wall --lint-only -Wno-UNUSEDPARAM -f rtl/macros.f
 SLANG_LINT := slang -Weverything -Werror -Wno-unused-package-parameter \
   -Wno-unused-but-set-variable -Wno-unused-subroutine -f rtl/macros.f
 
-.PHONY: all lint test elab format model mutants synth clean
+.PHONY: all lint test coverage elab format model mutants synth clean
 
 all: lint test elab
 
@@ -39,7 +39,19 @@ format:
 	verible-verilog-format --inplace $(shell git ls-files 'rtl/*.sv' 'dv/*.sv')
 
 test:
-	python3 dv/regress.py -j $(JOBS)
+	python3 dv/regress.py --tool sim -j $(JOBS)
+
+# Line, branch and cover-point coverage of every Verilator test, merged into one data file
+COVERAGE := $(BUILD)/coverage
+
+coverage:
+	rm -rf $(COVERAGE)/coverage $(COVERAGE)/merged.dat
+	@status=0; \
+	python3 dv/regress.py --tool vlt --coverage --out $(COVERAGE) -j $(JOBS) || status=1; \
+	verilator_coverage --write $(COVERAGE)/merged.dat $(COVERAGE)/coverage/*.dat || status=1; \
+	python3 dv/coverage/report.py $(COVERAGE)/merged.dat --missed $(COVERAGE)/missed.txt || status=1; \
+	python3 dv/coverage/check_points.py $(COVERAGE)/merged.dat || status=1; \
+	exit $$status
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -71,4 +83,4 @@ clean:
 MUTANT_UNITS ?= evict,data_array,xbar,part_ctrl,port,tag_pipe,mshr,maint,maint_walk,stash,part_count
 
 mutants:
-	python3 dv/mutants/run.py --units $(MUTANT_UNITS)
+	python3 dv/mutants/run.py -j $(JOBS) --units $(MUTANT_UNITS)

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Regression runner for the Lindy-LLC testbenches.
 
-Reads dv/tests.list, builds each Verilator model once, runs every test under
-the simulator and Verilator in parallel, and ends with the summary line.
+Reads dv/tests.list and runs its tests under one tool: the simulator
+(--tool sim, the default) or Verilator (--tool vlt), which builds each model
+once and can instrument it for coverage. Ends with the summary line.
 """
 
 import argparse
@@ -13,11 +14,19 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 PASS_LINE = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
+
+# Models whose build alone outlasts every unit model together
+LARGE_TOPS = ("tb_top", "tb_slice", "tb_bfm_loop")
+
+# C++ optimization of the Verilator models, chosen by measured build and run time
+OPT_FAST = "-O1"
+OPT_SLOW = "-O0"
 
 
 def parse_list(path):
@@ -58,25 +67,29 @@ def build_key(test):
 
 
 def run(cmd, log, timeout, cwd=ROOT):
+    """Run a command into its log; return the exit code, wall seconds and CPU seconds."""
     start = time.time()
     with open(log, "w") as handle:
         handle.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
         handle.flush()
-        try:
-            proc = subprocess.run(
-                cmd,
-                cwd=cwd,
-                stdout=handle,
-                stderr=subprocess.STDOUT,
-                timeout=timeout,
-            )
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
-    return code, time.time() - start
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            proc.kill()
+
+        # Reap the child here, not in Popen, to read its CPU time
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+    code = "timeout" if expired.is_set() else proc.returncode
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
-def verilator_build(key, test, out_dir, jobs):
+def verilator_build(key, test, out_dir, jobs, coverage):
     build_dir = out_dir / "vlt" / key
     build_dir.mkdir(parents=True, exist_ok=True)
     cmd = [
@@ -96,6 +109,8 @@ def verilator_build(key, test, out_dir, jobs):
         "2000",
         "-j",
         str(jobs),
+        "-MAKEFLAGS",
+        f"OPT_FAST={OPT_FAST} OPT_SLOW={OPT_SLOW} OPT_GLOBAL={OPT_SLOW}",
         "--Mdir",
         str(build_dir),
         "-o",
@@ -105,20 +120,25 @@ def verilator_build(key, test, out_dir, jobs):
         "-f",
         test["filelist"],
     ]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
     cmd += [f"-G{p}" for p in test["params"]]
-    code, secs = run(cmd, build_dir / "build.log", 2400)
-    return code, secs, build_dir
+    code, secs, cpu = run(cmd, build_dir / "build.log", 3600)
+    return code, secs, cpu, build_dir
 
 
-def run_test(test, out_dir, build_dirs, sim_cmd):
+def run_test(test, out_dir, build_dir, sim_cmd):
     log = out_dir / "logs" / f"{test['name']}.log"
     seed = test["seed"]
     if test["tool"] == "vlt":
-        build_dir = build_dirs.get(build_key(test))
         if build_dir is None:
-            return test, "fail", 0.0, "Verilator build failed"
-        cmd = [str(build_dir / "Vtb"), f"+verilator+seed+{seed}"]
-        cmd += ["+verilator+rand+reset+2", f"+seed={seed}"] + test["plusargs"]
+            return test, "fail", (0.0, 0.0), "Verilator build failed"
+        cmd = [str(build_dir / "Vtb"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+        if (out_dir / "coverage").is_dir():
+            data = out_dir / "coverage" / f"{test['name']}.dat"
+            data.unlink(missing_ok=True)
+            cmd.append(f"+verilator+coverage+file+{data}")
+        cmd += [f"+seed={seed}"] + test["plusargs"]
     else:
         cmd = shlex.split(sim_cmd) + ["-f", test["filelist"], "--top", test["top"]]
         cmd += shlex.split(os.environ.get("SIM_SEED_OPT", "--seed")) + [seed]
@@ -126,87 +146,132 @@ def run_test(test, out_dir, build_dirs, sim_cmd):
         for param in test["params"]:
             cmd += [param_opt, param] if param_opt.endswith(" ") else [param_opt + param]
         if "+random_init" in test["plusargs"]:
-            cmd += shlex.split(os.environ.get("SIM_RANDOM_INIT_OPT", ""))
+            random_init = os.environ.get("SIM_RANDOM_INIT_OPT", "")
+            if not random_init:
+                return test, "fail", (0.0, 0.0), "SIM_RANDOM_INIT_OPT is not set"
+            cmd += shlex.split(random_init)
+        status = log.with_suffix(".status")
+        status.unlink(missing_ok=True)
+        status_opt = os.environ.get("SIM_STATUS_OPT", "")
+        if status_opt:
+            cmd += shlex.split(status_opt) + [str(status)]
         cmd += [f"+seed={seed}"] + test["plusargs"]
-    code, secs = run(cmd, log, int(os.environ.get("TEST_TIMEOUT", "900")))
+    code, secs, cpu = run(cmd, log, int(os.environ.get("TEST_TIMEOUT", "1800")))
+    times = (secs, cpu)
     text = log.read_text(errors="replace")
     counts = PASS_LINE.findall(text)
     if code == "timeout":
-        return test, "fail", secs, "wall-clock time-out"
+        return test, "fail", times, "wall-clock time-out"
+
+    # Tell a source the simulator refused from a failed run, because a mutant that does not
+    # compile is no kill
+    if test["tool"] == "sim" and status_opt:
+        refused = os.environ.get("SIM_REFUSED_WORD", "refused")
+        words = status.read_text().split() if status.exists() else []
+        if not words:
+            return test, "fail", times, "BUILD FAILED (no simulator status)"
+        if words[0] == refused:
+            return test, "fail", times, "BUILD FAILED (the simulator refused the source)"
     if code != 0:
-        return test, "fail", secs, f"exit code {code}"
+        return test, "fail", times, f"exit code {code}"
     if not counts:
-        return test, "fail", secs, "no summary line"
+        return test, "fail", times, "no summary line"
     passed, failed = (int(x) for x in counts[-1])
     if failed or not passed:
-        return test, "fail", secs, f"{passed} passed, {failed} failed"
-    return test, "pass", secs, f"{passed} checks passed"
+        return test, "fail", times, f"{passed} passed, {failed} failed"
+    return test, "pass", times, f"{passed} checks passed"
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests.list"))
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--tool", choices=("sim", "vlt"), default="sim")
+    parser.add_argument("--coverage", action="store_true", help="instrument the Verilator models")
     parser.add_argument("--out", default=str(ROOT / "build" / "regress"))
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
 
     sim_cmd = os.environ.get("SIM_CMD")
-    if not sim_cmd:
+    if args.tool == "sim" and not sim_cmd:
         sys.exit("SIM_CMD is not set; run through make")
+    if args.coverage and args.tool != "vlt":
+        sys.exit("--coverage needs --tool vlt")
     out_dir = Path(args.out)
     (out_dir / "logs").mkdir(parents=True, exist_ok=True)
-    tests = [t for t in parse_list(Path(args.list)) if re.search(args.only, t["name"])]
+    if args.coverage:
+        (out_dir / "coverage").mkdir(exist_ok=True)
+    tests = [
+        t
+        for t in parse_list(Path(args.list))
+        if t["tool"] == args.tool and re.search(args.only, t["name"])
+    ]
     if not tests:
         sys.exit("no test selected")
-
-    # Build each Verilator model once
-    groups = {}
-    for test in tests:
-        if test["tool"] == "vlt":
-            groups.setdefault(build_key(test), test)
-    build_dirs = {}
-    print(f"building {len(groups)} Verilator models", flush=True)
-
-    # Build the top-level models first, sharing every job between them, because one of them
-    # alone takes longer than all the unit models; then build the rest side by side
-    large = {k: t for k, t in groups.items() if t["top"] == "tb_top"}
-    small = {k: t for k, t in groups.items() if k not in large}
-    for batch in (large, small):
-        if not batch:
-            continue
-        per_build = max(1, args.jobs // len(batch))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {
-                pool.submit(verilator_build, key, test, out_dir, per_build): key
-                for key, test in batch.items()
-            }
-            for future in concurrent.futures.as_completed(futures):
-                key = futures[future]
-                code, secs, build_dir = future.result()
-                state = "built" if code == 0 else f"BUILD FAILED ({code})"
-                print(f"  {key}: {state} in {secs:.0f} s", flush=True)
-                if code == 0:
-                    build_dirs[key] = build_dir
-                else:
-                    print(f"    see {build_dir / 'build.log'}", flush=True)
-
-    # Run the tests
-    print(f"running {len(tests)} tests on {args.jobs} jobs", flush=True)
+    start = time.time()
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_test, t, out_dir, build_dirs, sim_cmd) for t in tests]
-        for future in concurrent.futures.as_completed(futures):
-            test, state, secs, note = future.result()
-            shown = state.upper()
-            if test["expect"] == "known":
-                shown = "KNOWN-FAIL" if state == "fail" else "KNOWN-FAIL NOW PASSES"
-            print(f"  {shown:10} {test['name']:40} {secs:6.0f} s  {note}", flush=True)
-            results.append((test, state))
+    lock = threading.Lock()
 
-    passed = sum(1 for t, s in results if s == "pass" and t["expect"] == "pass")
-    failed = sum(1 for t, s in results if s == "fail" and t["expect"] == "pass")
-    known = sum(1 for t, s in results if t["expect"] == "known")
+    def report(future):
+        test, state, times, note = future.result()
+        shown = state.upper()
+        if test["expect"] == "known":
+            shown = "KNOWN-FAIL" if state == "fail" else "KNOWN-FAIL NOW PASSES"
+        with lock:
+            print(f"  {shown:10} {test['name']:34} {times[0]:6.0f} s {times[1]:6.0f} cpu-s  {note}",
+                  flush=True)
+            results.append((test, state, times[1]))
+
+    # Run everything on one pool, each model's tests as soon as the model is built
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = []
+        if args.tool == "sim":
+            print(f"running {len(tests)} tests in the simulator on {args.jobs} jobs", flush=True)
+            for test in tests:
+                futures.append(pool.submit(run_test, test, out_dir, None, sim_cmd))
+                futures[-1].add_done_callback(report)
+        else:
+            groups = {}
+            for test in tests:
+                groups.setdefault(build_key(test), []).append(test)
+            order = sorted(groups, key=lambda k: groups[k][0]["top"] not in LARGE_TOPS)
+            print(
+                f"building {len(groups)} Verilator models for {len(tests)} tests"
+                f" on {args.jobs} jobs{' with coverage' if args.coverage else ''}",
+                flush=True,
+            )
+            builds = {}
+            build_cpu = 0.0
+            for key in order:
+                # Give a large model every job; its C++ compile is the longest path
+                first = groups[key][0]
+                jobs = args.jobs if first["top"] in LARGE_TOPS else 1
+                builds[pool.submit(verilator_build, key, first, out_dir, jobs, args.coverage)] = key
+            for future in concurrent.futures.as_completed(builds):
+                key = builds[future]
+                code, secs, cpu, build_dir = future.result()
+                build_cpu += cpu
+                state = "built" if code == 0 else f"BUILD FAILED ({code})"
+                print(f"  {key}: {state} in {secs:.0f} s, {cpu:.0f} cpu-s", flush=True)
+                if code != 0:
+                    print(f"    see {build_dir / 'build.log'}", flush=True)
+                    build_dir = None
+                for test in groups[key]:
+                    futures.append(pool.submit(run_test, test, out_dir, build_dir, sim_cmd))
+                    futures[-1].add_done_callback(report)
+        concurrent.futures.wait(futures)
+    for future in futures:
+        future.result()
+    if len(results) != len(tests):
+        sys.exit(f"{len(tests) - len(results)} tests gave no result")
+
+    passed = sum(1 for t, s, _ in results if s == "pass" and t["expect"] == "pass")
+    failed = sum(1 for t, s, _ in results if s == "fail" and t["expect"] == "pass")
+    known = sum(1 for t, _, _ in results if t["expect"] == "known")
+    run_cpu = sum(c for _, _, c in results)
+    if args.tool == "vlt":
+        print(f"Verilator builds took {build_cpu / 60:.1f} cpu-min")
+    print(f"tests took {run_cpu / 60:.1f} cpu-min; wall time {(time.time() - start) / 60:.1f} min")
     if known:
         print(f"{known} tests in the known-issues list ran and are not counted below")
     print(f"{passed} passed, {failed} failed")
