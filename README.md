@@ -58,12 +58,15 @@ that covers each one.
 
 ## Building and testing
 
-The test command is `bash .ci/run`, which runs `make lint test elab mutants`.
+The test command is `bash .ci/run`, which runs `make lint test elab coverage formal mutants`
+and prints the wall and CPU time of each step. `JOBS` sets the parallel jobs (all cores by
+default).
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` at 1024 and 16 sets, slang `-Weverything`, and the Verible formatting check |
-| `make test` | Every testbench in `dv/tests.list`, under the simulator and Verilator |
+| `make test` | Every `sim` and `both` test in `dv/tests.list`, under the simulator |
+| `make coverage` | Every `both` and `vlt` test under Verilator, one coverage build per model, then line and branch coverage of the shipped RTL (`dv/coverage/report.py`, target 90% each) and the test plan's cover points |
 | `make elab` | Elaborates the block and refuses latches, loops, and undriven or multiply driven nets |
 | `make mutants` | Runs the planted faults of `dv/mutants/mutants.tsv`. These are deliberate test bugs, each applied to a copy |
 | `make synth` | Synthesizes the block at full size at the ASAP7 slow corner (`SYNTH_TOP=lnd_slice` for one slice) |
