@@ -240,25 +240,33 @@ def main():
                 f" on {args.jobs} jobs{' with coverage' if args.coverage else ''}",
                 flush=True,
             )
+            # Keep at most one build per job in flight, so that a built model's tests queue
+            # ahead of the builds still waiting
+            pending = list(order)
             builds = {}
             build_cpu = 0.0
-            for key in order:
-                # Give a large model every job; its C++ compile is the longest path
-                first = groups[key][0]
-                jobs = args.jobs if first["top"] in LARGE_TOPS else 1
-                builds[pool.submit(verilator_build, key, first, out_dir, jobs, args.coverage)] = key
-            for future in concurrent.futures.as_completed(builds):
-                key = builds[future]
-                code, secs, cpu, build_dir = future.result()
-                build_cpu += cpu
-                state = "built" if code == 0 else f"BUILD FAILED ({code})"
-                print(f"  {key}: {state} in {secs:.0f} s, {cpu:.0f} cpu-s", flush=True)
-                if code != 0:
-                    print(f"    see {build_dir / 'build.log'}", flush=True)
-                    build_dir = None
-                for test in groups[key]:
-                    futures.append(pool.submit(run_test, test, out_dir, build_dir, sim_cmd))
-                    futures[-1].add_done_callback(report)
+            while pending or builds:
+                while pending and len(builds) < args.jobs:
+                    key = pending.pop(0)
+                    first = groups[key][0]
+                    jobs = args.jobs if first["top"] in LARGE_TOPS else 1
+                    future = pool.submit(verilator_build, key, first, out_dir, jobs, args.coverage)
+                    builds[future] = key
+                done, _ = concurrent.futures.wait(
+                    builds, return_when=concurrent.futures.FIRST_COMPLETED
+                )
+                for future in done:
+                    key = builds.pop(future)
+                    code, secs, cpu, build_dir = future.result()
+                    build_cpu += cpu
+                    state = "built" if code == 0 else f"BUILD FAILED ({code})"
+                    print(f"  {key}: {state} in {secs:.0f} s, {cpu:.0f} cpu-s", flush=True)
+                    if code != 0:
+                        print(f"    see {build_dir / 'build.log'}", flush=True)
+                        build_dir = None
+                    for test in groups[key]:
+                        futures.append(pool.submit(run_test, test, out_dir, build_dir, sim_cmd))
+                        futures[-1].add_done_callback(report)
         concurrent.futures.wait(futures)
     for future in futures:
         future.result()
