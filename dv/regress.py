@@ -127,14 +127,14 @@ def verilator_build(key, test, out_dir, jobs, coverage):
     return code, secs, cpu, build_dir
 
 
-def run_test(test, out_dir, build_dir, sim_cmd):
+def run_test(test, out_dir, build_dir, sim_cmd, coverage=False):
     log = out_dir / "logs" / f"{test['name']}.log"
     seed = test["seed"]
     if test["tool"] == "vlt":
         if build_dir is None:
             return test, "fail", (0.0, 0.0), "Verilator build failed"
         cmd = [str(build_dir / "Vtb"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-        if (out_dir / "coverage").is_dir():
+        if coverage:
             data = out_dir / "coverage" / f"{test['name']}.dat"
             data.unlink(missing_ok=True)
             cmd.append(f"+verilator+coverage+file+{data}")
@@ -179,6 +179,8 @@ def run_test(test, out_dir, build_dir, sim_cmd):
     passed, failed = (int(x) for x in counts[-1])
     if failed or not passed:
         return test, "fail", times, f"{passed} passed, {failed} failed"
+    if coverage and test["tool"] == "vlt" and not data.exists():
+        return test, "fail", times, "no coverage data written"
     return test, "pass", times, f"{passed} checks passed"
 
 
@@ -265,7 +267,9 @@ def main():
                         print(f"    see {build_dir / 'build.log'}", flush=True)
                         build_dir = None
                     for test in groups[key]:
-                        futures.append(pool.submit(run_test, test, out_dir, build_dir, sim_cmd))
+                        futures.append(
+                            pool.submit(run_test, test, out_dir, build_dir, sim_cmd, args.coverage)
+                        )
                         futures[-1].add_done_callback(report)
         concurrent.futures.wait(futures)
     for future in futures:
