@@ -12,6 +12,7 @@ import hashlib
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -72,12 +73,15 @@ def run(cmd, log, timeout, cwd=ROOT):
     with open(log, "w") as handle:
         handle.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
         handle.flush()
-        proc = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
+        proc = subprocess.Popen(
+            cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True
+        )
         expired = threading.Event()
 
+        # End the whole group, because a build's compilers outlive the wrapper they run under
         def expire():
             expired.set()
-            proc.kill()
+            os.killpg(proc.pid, signal.SIGKILL)
 
         # Reap the child here, not in Popen, to read its CPU time
         timer = threading.Timer(timeout, expire)
@@ -123,7 +127,7 @@ def verilator_build(key, test, out_dir, jobs, coverage):
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
     cmd += [f"-G{p}" for p in test["params"]]
-    code, secs, cpu = run(cmd, build_dir / "build.log", 3600)
+    code, secs, cpu = run(cmd, build_dir / "build.log", int(os.environ.get("BUILD_TIMEOUT", "3600")))
     return code, secs, cpu, build_dir
 
 
