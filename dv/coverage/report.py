@@ -4,8 +4,9 @@
 Reads a coverage data file written by verilator_coverage --write, keeps the
 line and branch points of rtl/ less the RAM macro models, drops the points of
 dv/coverage/exclusions, and prints the figures per module and for the block.
-Fails under the target, on an unreadable or empty file, on an unparsed record
-and on an exclusion that matches nothing or was reached.
+Fails under the target, on an unreadable or empty file, on an unparsed record,
+on a module file without a single point and on an exclusion that matches
+nothing or was reached.
 """
 
 import argparse
@@ -181,9 +182,12 @@ def main():
     branch_hit = sum(r[3] for r in rows)
     branch_total = sum(r[4] for r in rows)
     print(f"{'block':24} {figure(line_hit, line_total)} {figure(branch_hit, branch_total)}")
-    uninstrumented = sorted(s for s in shipped if s not in line_state and s not in branches)
-    for source in uninstrumented:
-        print(f"coverage: no point in {source}")
+    # A module without a single point was never built into a coverage model
+    for source in sorted(shipped):
+        if source in line_state or source in branches:
+            continue
+        if re.search(r"^\s*module\s", (ROOT / source).read_text(), re.M):
+            problems.append(f"no point in module file {source}")
 
     if args.missed:
         Path(args.missed).write_text("".join(m + "\n" for m in missed))
