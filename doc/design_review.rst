@@ -385,11 +385,12 @@ was present before these plans and is exposed by one of their cases.
        reset, so the write completes on their reset values. The mask write is
        lost, and a read in the same position returns ``ID``.
      - high
-     - Load the address, the write data and the refusal in every cycle in
-       which ``psel`` is high and the transfer does not complete, so that the
-       last load before completion is used. Without wait states this is the
-       setup cycle, as the register map states.
-     - open
+     - The registers load in every cycle in which ``psel`` is high and the
+       transfer does not complete, so the last load before completion is
+       used. The design was built that way. The register map now says so
+       instead of naming the setup phase alone.
+     - Top-level test ``top_spec_reset`` (transfers whose setup phase falls
+       in reset or in the first cycle after the release)
    * - 28
      - An MSHR holds, in arrival order, a consume-once read of port 0, a read
        of port 2 and a write of port 1. The install hands the write to the

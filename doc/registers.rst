@@ -359,8 +359,9 @@ A write takes effect at the end of the cycle in which its access phase
 completes. A read returns the register's value in that same cycle, and
 ``prdata`` is zero outside the access phase of a read. ``pslverr`` is high
 only in the access phase, and it is decided in the setup phase. The block
-registers ``paddr`` and ``pwdata`` in the setup phase, so both must hold
-their values through the access phase, as APB requires.
+samples ``paddr`` and ``pwdata`` in every cycle of a transfer before the one
+in which it completes and acts on the last sample. Without a wait state that
+is the setup cycle, and after a wait state it is the last waiting cycle.
 
 Changing the partition configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
