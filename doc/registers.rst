@@ -267,7 +267,9 @@ Fields
      - [1]
      - ``INVALIDATE``
      - Remove every line of the scope, writing dirty ones back first.
-       ``CLEAN`` and ``INVALIDATE`` together act as ``INVALIDATE``.
+       ``CLEAN`` and ``INVALIDATE`` together act as ``INVALIDATE``. A
+       write with both bits clear is refused with PSLVERR and starts
+       nothing.
    * - ``MAINT_CMD``
      - [2]
      - ``BY_RANGE``
