@@ -32,8 +32,16 @@ module lnd_mshr_chk
     input line_addr_t                         ar_addr,
     input mshr_idx_t                          ar_id,
     input logic                               r_valid,
-    input mshr_idx_t                          r_id
+    input mshr_idx_t                          r_id,
+    input logic          [      NumMshrs-1:0] entry_fill_err,
+    input logic                               ack_valid,
+    input mshr_ack_t                          ack,
+    input logic                               ack_take
 );
+
+  localparam int CountWidth = TargetCountWidth + 1;
+
+  typedef logic [CountWidth-1:0] count_t;
 
   logic                     duplicate_line;
   logic      [NumMshrs-1:0] servable;
@@ -44,6 +52,9 @@ module lnd_mshr_chk
   logic                     new_offer;
   logic                     alloc_line_live;
   logic      [NumMshrs-1:0] install_taken_q;
+  count_t    [NumMshrs-1:0] unhanded_q;
+  count_t    [NumMshrs-1:0] owed_q;
+  logic      [NumMshrs-1:0] ack_phase;
 
   // Head targets that can be served now
   function automatic logic can_serve(mshr_target_t target, logic [NumPorts-1:0] credit);
@@ -94,6 +105,41 @@ module lnd_mshr_chk
       end
     end
   end
+
+  // Count the write targets of each MSHR not yet handed over or replayed, and the
+  // acknowledgements it owes for those handed over at its install
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unhanded_q <= '0;
+      owed_q     <= '0;
+    end else begin
+      for (int i = 0; i < NumMshrs; i++) begin
+        count_t unhanded;
+        count_t owed;
+        unhanded = unhanded_q[i];
+        owed = owed_q[i];
+        if (op_valid_s2 && (op_s2.idx == mshr_idx_t'(i))) begin
+          case (op_s2.op)
+            MshrOpAlloc: unhanded = count_t'(op_s2.target.write);
+            MshrOpMerge: unhanded = unhanded + count_t'(op_s2.target.write);
+            MshrOpInstalled, MshrOpInstallAck: begin
+              owed = owed + unhanded;
+              unhanded = '0;
+            end
+            MshrOpPop: unhanded = unhanded - count_t'(entry_head[i].write);
+            default: ;
+          endcase
+        end
+        if (ack_take && (ack.idx == mshr_idx_t'(i))) begin
+          owed = owed - 1'b1;
+        end
+        unhanded_q[i] <= unhanded;
+        owed_q[i] <= owed;
+      end
+    end
+  end
+
+  assign ack_phase = entry_busy & ~entry_valid;
 
   // At most one MSHR per line
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate_line)
@@ -182,6 +228,27 @@ module lnd_mshr_chk
   assert property (@(posedge clk) disable iff (!rst_n) (!replay_offer_valid && (|servable)) |=>
       replay_valid)
   else $error("lnd_mshr: an entry that can be served is not offered");
+
+  // Every write target handed over at the install is acknowledged exactly once, before its
+  // MSHR frees
+  assert property (@(posedge clk) disable iff (!rst_n) ack_take |-> (owed_q[ack.idx] != '0))
+  else $error("lnd_mshr: acknowledgement sent that no install handed over");
+  assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> entry_busy[ack.idx])
+  else $error("lnd_mshr: acknowledgement offered for a free MSHR");
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_owed
+    assert property (@(posedge clk) disable iff (!rst_n) !entry_busy[i] |-> (owed_q[i] == '0))
+    else $error("lnd_mshr: MSHR %0d freed with acknowledgements owed", i);
+  end
+
+  // A write target takes a replay slot only after a failed fill, and never once handed over
+  assert property (@(posedge clk) disable iff (!rst_n) (replay_take && replay.target.write) |->
+      (entry_fill_err[replay.idx] && (unhanded_q[replay.idx] != '0)))
+  else $error("lnd_mshr: replay slot for a write target that is acknowledged at the install");
+
+  // An MSHR that only owes acknowledgements takes no update
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_valid_s2 && (op_s2.op != MshrOpNone)) |-> !ack_phase[op_s2.idx])
+  else $error("lnd_mshr: update of an MSHR that only owes acknowledgements");
 
   // Fill read handshake
   assert property (@(posedge clk) disable iff (!rst_n) (ar_valid && !ar_ready) |=>

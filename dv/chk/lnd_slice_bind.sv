@@ -123,7 +123,11 @@ bind lnd_mshr lnd_mshr_chk u_lnd_mshr_chk (
     .ar_addr           (mshr_evict_ar_addr),
     .ar_id             (mshr_evict_ar_id),
     .r_valid           (evict_mshr_r_valid),
-    .r_id              (evict_mshr_r_id)
+    .r_id              (evict_mshr_r_id),
+    .entry_fill_err    (entry_fill_err),
+    .ack_valid         (ack_valid_q),
+    .ack               (ack_q),
+    .ack_take          (tag_mshr_ack_take)
 );
 
 bind lnd_mshr_entry lnd_mshr_entry_chk u_lnd_mshr_entry_chk (
