@@ -40,7 +40,10 @@ module lnd_mshr_formal
     input mshr_idx_t                        r_id,
     input logic                             r_beat,
     input logic       [      DataWidth-1:0] r_data,
-    input logic                             r_err
+    input logic                             r_err,
+    input logic                             ack_block,
+    // write target chosen for the acknowledgement check
+    input logic                             watch_pick
 );
 
   localparam int SetBits = SetIdxWidth;
@@ -67,6 +70,9 @@ module lnd_mshr_formal
   mshr_replay_t                       replay;
   logic                               install_take;
   logic                               replay_take;
+  logic                               ack_valid;
+  mshr_ack_t                          ack;
+  logic                               ack_take;
 
   // Pipeline registers
   logic                               issue_s0;
@@ -167,6 +173,10 @@ module lnd_mshr_formal
       .tag_mshr_wake           (wake),
       .tag_mshr_credit_ok      (credit_ok),
       .mshr_tag_credit_wait    (),
+      .mshr_tag_ack_valid      (ack_valid),
+      .mshr_tag_ack            (ack),
+      .tag_mshr_ack_take       (ack_take),
+      .mshr_tag_ack_wait       (),
       .mshr_evict_pin_valid    (),
       .mshr_evict_pin_idx      (),
       .mshr_evict_copy_valid   (),
@@ -223,6 +233,9 @@ module lnd_mshr_formal
       slot_s0.hdr  = other_hdr;
     end
   end
+
+  // Send the offered acknowledgement unless S6 acknowledges on its port
+  assign ack_take = ack_valid && !ack_block;
 
   // Keep same-set slots two cycles apart, as the S0 arbiter does
   always_comb begin
@@ -333,7 +346,7 @@ module lnd_mshr_formal
       .victim_dirty_s1(victim_dirty_s1),
       .allocating_s1(allocating_s1),
       .full_line_s1(full_line_s1),
-      .mshr_head_ack_s1(read_head.write || read_head.prefill),
+      .mshr_head_prefill_s1(read_head.prefill),
       .is_port_s2(is_port_s2_q),
       .is_replay_s2(is_replay_s2_q),
       .is_install_s2(is_install_s2_q),
@@ -416,11 +429,119 @@ module lnd_mshr_formal
 
   // Gather the entry phases
   mshr_phase_e [NumMshrs-1:0] entry_phase;
-  logic        [NumMshrs-1:0] entry_busy;
+  logic        [NumMshrs-1:0] replay_busy;
 
   for (genvar i = 0; i < NumMshrs; i++) begin : g_phase
     assign entry_phase[i] = u_mshr.g_entry[i].u_entry.phase_q;
-    assign entry_busy[i]  = u_mshr.g_entry[i].u_entry.busy_q;
+    assign replay_busy[i] = u_mshr.g_entry[i].u_entry.busy_q;
+  end
+
+  // Gather the target lists and acknowledgement queues
+  typedef logic [TargetIdxWidth-1:0] target_idx_t;
+  typedef logic [TargetCountWidth-1:0] target_count_t;
+
+  target_idx_t   [NumMshrs-1:0]                 entry_head_slot;
+  target_idx_t   [NumMshrs-1:0]                 entry_tail_slot;
+  logic          [NumMshrs-1:0][MaxTargets-1:0] entry_in_list;
+  logic          [NumMshrs-1:0][MaxTargets-1:0] entry_ack_pend;
+  logic          [NumMshrs-1:0][MaxTargets-1:0] entry_ack_sent;
+  mshr_target_t  [NumMshrs-1:0][MaxTargets-1:0] entry_targets;
+  logic          [NumMshrs-1:0]                 entry_ack_req;
+  target_idx_t   [NumMshrs-1:0]                 entry_ack_slot;
+  mshr_target_t  [NumMshrs-1:0]                 entry_ack_target;
+  target_count_t [NumMshrs-1:0]                 entry_acks;
+  target_count_t [NumMshrs-1:0]                 entry_count;
+  target_count_t [NumMshrs-1:0]                 entry_reads;
+  target_count_t [NumMshrs-1:0]                 entry_writes;
+  target_count_t [NumMshrs-1:0]                 list_reads;
+  target_count_t [NumMshrs-1:0]                 list_writes;
+
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_list
+    assign entry_head_slot[i]  = u_mshr.g_entry[i].u_entry.head_q;
+    assign entry_tail_slot[i]  = u_mshr.g_entry[i].u_entry.tail;
+    assign entry_in_list[i]    = u_mshr.g_entry[i].u_entry.in_list;
+    assign entry_ack_pend[i]   = u_mshr.g_entry[i].u_entry.ack_pend_q;
+    assign entry_ack_sent[i]   = u_mshr.g_entry[i].u_entry.ack_sent_q;
+    assign entry_targets[i]    = u_mshr.g_entry[i].u_entry.targets_q;
+    assign entry_ack_req[i]    = u_mshr.g_entry[i].u_entry.ack_req_q;
+    assign entry_ack_slot[i]   = u_mshr.g_entry[i].u_entry.ack_slot_q;
+    assign entry_ack_target[i] = u_mshr.g_entry[i].u_entry.ack_target_q;
+    assign entry_acks[i]       = u_mshr.g_entry[i].u_entry.acks_q;
+    assign entry_count[i]      = u_mshr.g_entry[i].u_entry.count_q;
+    assign entry_reads[i]      = u_mshr.g_entry[i].u_entry.reads_q;
+    assign entry_writes[i]     = u_mshr.g_entry[i].u_entry.writes_q;
+  end
+
+  // Count the reads and the write targets not yet handed over in each list
+  always_comb begin
+    for (int i = 0; i < NumMshrs; i++) begin
+      list_reads[i]  = '0;
+      list_writes[i] = '0;
+      for (int slot = 0; slot < MaxTargets; slot++) begin
+        if (entry_in_list[i][slot] && !entry_targets[i][slot].write) begin
+          list_reads[i] = list_reads[i] + 1'b1;
+        end
+        if (entry_in_list[i][slot] && entry_targets[i][slot].write &&
+            !entry_ack_pend[i][slot] && !entry_ack_sent[i][slot]) begin
+          list_writes[i] = list_writes[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Follow one write target, chosen freely when it joins an MSHR, from its merge through its
+  // hand-over at the install to its acknowledgement and its exit from the target list. The
+  // target is named by its MSHR and list slot, and the list is checked to keep it there.
+  logic         watch_live_q;
+  logic         watch_owed_q;
+  logic         watch_done_q;
+  mshr_idx_t    watch_mshr_q;
+  target_idx_t  watch_slot_q;
+  mshr_target_t watch_target_q;
+  logic         watch_on;
+  logic         watch_start;
+  logic         watch_op;
+  logic         watch_installed;
+  logic         watch_popped;
+  logic         watch_acked;
+  logic         watch_replay_take;
+
+  assign watch_on = watch_live_q || watch_owed_q || watch_done_q;
+  assign watch_start = !watch_on && watch_pick && op_valid_s2 &&
+      (op_s2.op inside {MshrOpAlloc, MshrOpMerge}) && op_s2.target.write;
+  assign watch_op = op_valid_s2 && (op_s2.idx == watch_mshr_q);
+  assign watch_installed = watch_op && (op_s2.op inside {MshrOpInstalled, MshrOpInstallAck});
+  assign watch_popped = watch_op && (op_s2.op == MshrOpPop) &&
+      (entry_head_slot[watch_mshr_q] == watch_slot_q);
+  assign watch_acked = ack_take && (ack.idx == watch_mshr_q) && (ack.slot == watch_slot_q);
+  assign watch_replay_take = replay_take && (replay.idx == watch_mshr_q) &&
+      (entry_head_slot[watch_mshr_q] == watch_slot_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_live_q   <= 1'b0;
+      watch_owed_q   <= 1'b0;
+      watch_done_q   <= 1'b0;
+      watch_mshr_q   <= '0;
+      watch_slot_q   <= '0;
+      watch_target_q <= '0;
+    end else if (watch_start) begin
+      watch_live_q   <= 1'b1;
+      watch_mshr_q   <= op_s2.idx;
+      watch_slot_q   <= (op_s2.op == MshrOpAlloc) ? '0 : entry_tail_slot[op_s2.idx];
+      watch_target_q <= op_s2.target;
+    end else if (watch_live_q && watch_installed) begin
+      watch_live_q <= 1'b0;
+      watch_owed_q <= 1'b1;
+    end else if (watch_live_q && watch_popped) begin
+      watch_live_q <= 1'b0;
+    end else if (watch_owed_q && watch_acked) begin
+      watch_owed_q <= 1'b0;
+      watch_done_q <= 1'b1;
+    end else if (watch_done_q && (!entry_in_list[watch_mshr_q][watch_slot_q] ||
+                                  (watch_op && (op_s2.op == MshrOpAlloc)))) begin
+      watch_done_q <= 1'b0;
+    end
   end
 
   // Install and replay slots in flight
@@ -485,7 +606,7 @@ module lnd_mshr_formal
       mshr_one_per_line : assert (!duplicate_line);
 
       // A lookup of a line with a live MSHR never allocates a second one
-      mshr_alloc_fresh : assert (!(alloc_op && (u_mshr.entry_valid[op_s2.idx] || alloc_line_live)));
+      mshr_alloc_fresh : assert (!(alloc_op && (u_mshr.entry_busy[op_s2.idx] || alloc_line_live)));
 
       // A merge goes to the open MSHR of its own line, before its install slot
       mshr_merge_open :
@@ -499,10 +620,27 @@ module lnd_mshr_formal
       // A way whose MSHR still holds targets is never taken as a victim
       mshr_victim_guard : assert (!(alloc_op && op_s2.allocating && victim_held));
 
+      // A write target handed over at the install is acknowledged once, and its MSHR stays
+      // busy until then
+      mshr_ack_once : assert (!(watch_acked && !watch_owed_q && watch_on));
+      mshr_ack_kept : assert (!(watch_owed_q && !u_mshr.entry_busy[watch_mshr_q]));
+      mshr_ack_target :
+      assert (!(watch_acked && watch_owed_q &&
+          ((ack.port != watch_target_q.port) || (ack.tag != watch_target_q.tag))));
+
+      // A write target takes a replay slot only after a failed fill, never once handed over
+      mshr_ack_no_replay : assert (!(watch_replay_take && (watch_owed_q || watch_done_q)));
+      mshr_write_replay_failed :
+      assert (!(watch_live_q && watch_popped && !u_mshr.entry_fill_err[watch_mshr_q]));
+
+      // An MSHR that only owes acknowledgements takes no update and offers no slot
+      mshr_ack_idle :
+      assert (!(op_valid_s2 && (op_s2.op != MshrOpNone) && (entry_phase[op_s2.idx] == MshrAck)));
+
       // Check the invariants the induction needs
       way_one_mshr : assert (!duplicate_way);
       free_count_step :
-      assert (u_mshr.free_count_q == MshrCountWidth'(NumMshrs - $countones(u_mshr.entry_valid)));
+      assert (u_mshr.free_count_q == MshrCountWidth'(NumMshrs - $countones(u_mshr.entry_busy)));
       state_s2_current : assert (!(valid_s2_q && (state_s2_q != state_q[set_s2])));
       install_offer_ready :
       assert (!(u_mshr.install_valid_q && !u_mshr.entry_install_req[u_mshr.install_q.idx]));
@@ -538,14 +676,14 @@ module lnd_mshr_formal
       install_slot_one : assert (!(install_s1 && install_s2 && (slot_s1_q.mshr == slot_s2_q.mshr)));
       replay_slot_s1 :
       assert (!(replay_s1 && !((entry_phase[slot_s1_q.mshr] == MshrReplay) &&
-          entry_busy[slot_s1_q.mshr] &&
+          replay_busy[slot_s1_q.mshr] &&
           (slot_s1_q.hdr.line_addr == u_mshr.entry_line_addr[slot_s1_q.mshr]) &&
           (slot_s1_q.way == u_mshr.entry_way[slot_s1_q.mshr]) &&
           (slot_s1_q.last == u_mshr.entry_last[slot_s1_q.mshr]) &&
           (slot_s1_q.buffered == !u_mshr.entry_allocating[slot_s1_q.mshr]))));
       replay_slot_s2 :
       assert (!(replay_s2 && !((entry_phase[slot_s2_q.mshr] == MshrReplay) &&
-          entry_busy[slot_s2_q.mshr] &&
+          replay_busy[slot_s2_q.mshr] &&
           (slot_s2_q.hdr.line_addr == u_mshr.entry_line_addr[slot_s2_q.mshr]) &&
           (slot_s2_q.way == u_mshr.entry_way[slot_s2_q.mshr]) &&
           (slot_s2_q.last == u_mshr.entry_last[slot_s2_q.mshr]) &&
@@ -557,7 +695,48 @@ module lnd_mshr_formal
            (replay_s2 && (slot_s2_q.mshr == u_mshr.replay_q.idx)))));
       ar_offer_one :
       assert (u_mshr.ar_offer_q == (u_mshr.ar_valid_q ? (NumMshrs'(1) << u_mshr.ar_idx_q) : '0));
+      watch_live_list :
+      assert (!(watch_live_q && !(u_mshr.entry_busy[watch_mshr_q] &&
+          entry_in_list[watch_mshr_q][watch_slot_q] &&
+          (entry_targets[watch_mshr_q][watch_slot_q] == watch_target_q) &&
+          !entry_ack_pend[watch_mshr_q][watch_slot_q] &&
+          !entry_ack_sent[watch_mshr_q][watch_slot_q] &&
+          (entry_phase[watch_mshr_q] != MshrAck) &&
+          !((entry_phase[watch_mshr_q] == MshrReplay) && !u_mshr.entry_fill_err[watch_mshr_q]))));
+      watch_owed_list :
+      assert (!(watch_owed_q && !(entry_in_list[watch_mshr_q][watch_slot_q] &&
+          (entry_targets[watch_mshr_q][watch_slot_q] == watch_target_q) &&
+          entry_ack_pend[watch_mshr_q][watch_slot_q] &&
+          !entry_ack_sent[watch_mshr_q][watch_slot_q])));
+      watch_done_list :
+      assert (!(watch_done_q && entry_in_list[watch_mshr_q][watch_slot_q] &&
+          !((entry_targets[watch_mshr_q][watch_slot_q] == watch_target_q) &&
+          !entry_ack_pend[watch_mshr_q][watch_slot_q] &&
+          entry_ack_sent[watch_mshr_q][watch_slot_q])));
+      watch_one : assert ($countones({watch_live_q, watch_owed_q, watch_done_q}) <= 1);
+      ack_offer_one : assert (u_mshr.ack_offer_q == (ack_valid ? (NumMshrs'(1) << ack.idx) : '0));
+      ack_offer_pending :
+      assert (!(ack_valid && !(entry_ack_pend[ack.idx][ack.slot] &&
+          (entry_targets[ack.idx][ack.slot].port == ack.port) &&
+          (entry_targets[ack.idx][ack.slot].tag == ack.tag))));
       for (int i = 0; i < NumMshrs; i++) begin
+        assert (!(entry_ack_req[i] && !(entry_ack_pend[i][entry_ack_slot[i]] &&
+            (entry_ack_target[i] == entry_targets[i][entry_ack_slot[i]]))));
+        assert (entry_acks[i] == target_count_t'($countones(entry_ack_pend[i])));
+        assert (entry_count[i] <= target_count_t'(MaxTargets));
+        assert (!(u_mshr.entry_busy[i] && !((entry_reads[i] == list_reads[i]) &&
+            (entry_writes[i] == list_writes[i]))));
+        assert (!(merge_op && (op_s2.idx == mshr_idx_t'(i)) && u_mshr.entry_full[i]));
+        assert (!((entry_phase[i] == MshrAck) && (entry_acks[i] == '0)));
+        assert (!((entry_phase[i] == MshrFree) && (entry_ack_pend[i] != '0)));
+        for (int slot = 0; slot < MaxTargets; slot++) begin
+          assert (!(entry_ack_pend[i][slot] && !(entry_in_list[i][slot] &&
+              entry_targets[i][slot].write && !entry_ack_sent[i][slot])));
+          assert (!(entry_ack_sent[i][slot] && !(entry_in_list[i][slot] &&
+              entry_targets[i][slot].write)));
+          assert (!(u_mshr.entry_busy[i] && !u_mshr.entry_allocating[i] &&
+              entry_in_list[i][slot] && entry_targets[i][slot].write));
+        end
         assert (!(u_mshr.ar_offer_q[i] && (entry_phase[i] != MshrFetchAr)));
         assert (!(u_mshr.entry_valid[i] && u_mshr.entry_allocating[i] && !state_q[set_of(
             u_mshr.entry_line_addr[i], SetBits
@@ -565,7 +744,7 @@ module lnd_mshr_formal
         assert (!((entry_phase[i] == MshrInstall) && !install_taken_q[i]));
         assert (!((entry_phase[i] inside {MshrReady, MshrInstall}) && !u_mshr.entry_allocating[i]));
         assert (!(install_taken_q[i] &&
-            !(entry_phase[i] inside {MshrFree, MshrInstall, MshrReplay})));
+            !(entry_phase[i] inside {MshrFree, MshrInstall, MshrReplay, MshrAck})));
       end
     end
   end
