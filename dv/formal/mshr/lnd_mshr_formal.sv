@@ -713,7 +713,10 @@ module lnd_mshr_formal
           !((entry_targets[watch_mshr_q][watch_slot_q] == watch_target_q) &&
           !entry_ack_pend[watch_mshr_q][watch_slot_q] &&
           entry_ack_sent[watch_mshr_q][watch_slot_q])));
-      watch_one : assert ($countones({watch_live_q, watch_owed_q, watch_done_q}) <= 1);
+      watch_one :
+      assert (($countones(
+          {watch_live_q, watch_owed_q, watch_done_q}
+      ) <= 1) && !(watch_on && !watch_target_q.write));
       ack_offer_one : assert (u_mshr.ack_offer_q == (ack_valid ? (NumMshrs'(1) << ack.idx) : '0));
       ack_offer_pending :
       assert (!(ack_valid && !(entry_ack_pend[ack.idx][ack.slot] &&
@@ -736,7 +739,11 @@ module lnd_mshr_formal
               entry_targets[i][slot].write)));
           assert (!(u_mshr.entry_busy[i] && !u_mshr.entry_allocating[i] &&
               entry_in_list[i][slot] && entry_targets[i][slot].write));
+          assert (!(entry_in_list[i][slot] && entry_targets[i][slot].prefill &&
+              (entry_targets[i][slot].write || (entry_head_slot[i] != target_idx_t'(slot)))));
         end
+        assert (entry_phase[i] <= MshrAck);
+        assert (!(u_mshr.entry_valid[i] && ((entry_reads[i] + entry_writes[i]) == '0)));
         assert (!(u_mshr.ar_offer_q[i] && (entry_phase[i] != MshrFetchAr)));
         assert (!(u_mshr.entry_valid[i] && u_mshr.entry_allocating[i] && !state_q[set_of(
             u_mshr.entry_line_addr[i], SetBits

@@ -1,9 +1,15 @@
+[tasks]
+prove
+bmc
+
 [options]
-mode prove
+prove: mode prove
+bmc: mode bmc
 depth 14
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+bmc: abc bmc3
 
 [script]
 exec -expect-return 0 -- python3 reduce_pkg.py lnd_pkg.sv lnd_pkg_small.sv NumPorts=2 NumWays=4 NumParts=2 NumMshrs=4 NumEvict=4 RobEntries=4 WriteBursts=4 MaxTargets=2 MaxSetsPerSlice=4 AddrWidth=12 DataWidth=64 IdWidth=2 MemIdWidth=3 LineBytes=16 LineOffsetBits=4

@@ -38,6 +38,14 @@ def plant(path, old, new):
         handle.write("\n".join(lines))
 
 
+def failed_name(text):
+    # Name an unlabelled assertion by its source line
+    words = text.split()
+    if "_witness_" in words[0] and len(words) > 2 and words[1] == "at":
+        return words[2].split("-")[0]
+    return words[0]
+
+
 def run_fault(table_dir, row):
     work = tempfile.mkdtemp(prefix="fault_", dir=os.environ.get("TMPDIR", "/tmp"))
     try:
@@ -55,7 +63,7 @@ def run_fault(table_dir, row):
                                     timeout=TIMEOUT)
         except subprocess.TimeoutExpired:
             return "timeout", time.time() - start, ""
-        failed = [line.split("failed assertion", 1)[1].strip().split(" ")[0]
+        failed = [failed_name(line.split("failed assertion", 1)[1])
                   for line in result.stdout.splitlines() if "failed assertion" in line]
         status = {0: "pass", 2: "FAIL"}.get(result.returncode, f"rc {result.returncode}")
         return status, time.time() - start, ",".join(sorted(set(failed)))
