@@ -15,10 +15,12 @@ no longer in the package. Each property is one immediate assertion, because
 Yosys through ``read_slang`` takes no implication or delay. History that a
 property needs is kept in registers of the harness.
 
-Run a proof from its folder with ``TMPDIR=/tmp sby -f mshr.sby`` or
-``TMPDIR=/tmp sby -j 4 -f evict.sby``. The eviction buffer proof has the tasks
-``read``, ``copy``, ``order`` and ``retire``, which sby runs at once, at most
-four processes with ``-j 4``. Name a task after the file to run it alone.
+Run a proof from its folder with ``TMPDIR=/tmp sby -j 2 -f mshr.sby`` or
+``TMPDIR=/tmp sby -j 2 -f evict.sby``. The MSHR proof has the tasks ``prove``
+(k-induction) and ``bmc`` (a bounded check from reset, which the planted
+faults use), and the eviction buffer proof has the tasks ``read``, ``copy``,
+``order`` and ``retire``. With ``-j 2`` sby runs two tasks at a time. Name a
+task after the file to run it alone.
 
 MSHR hazards
 ------------
@@ -28,9 +30,13 @@ entries, the S2 decision ``lnd_tag_pipe_decide`` and the victim choice
 ``lnd_tag_pipe_victim``. Around them it rebuilds the parts of
 ``lnd_tag_pipe`` that link them: the S0 slot built from an install, a replay or
 a port or prefill request, the S1 and S2 registers, the S1 lookup that closes
-an MSHR whose install is offered, the S2 check of the MSHR's open flag, and
-the set state (valid, dirty, reserved and RRPV of each way), read at S1 and
-written at S2.
+an MSHR whose install is offered, the S2 check of the MSHR's open flag, the
+take of the offered write acknowledgement, and the set state (valid, dirty,
+reserved and RRPV of each way), read at S1 and written at S2. The restated
+lines follow ``lnd_tag_pipe.sv`` and ``lnd_tag_pipe_issue.sv`` as they stand
+after the install took over the write acknowledgements: an install slot is
+planned as ``MshrOpInstallAck`` only when the head target is a prefill, and an
+acknowledgement is taken unless S6 acknowledges on its port in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -39,10 +45,12 @@ written at S2.
    * - Assertion
      - Rule
    * - ``mshr_one_per_line``
-     - No two live MSHRs hold the same line.
+     - No two live MSHRs hold the same line. An MSHR in the Ack phase is not
+       live in this sense (see below).
    * - ``mshr_alloc_fresh``
-     - An allocation goes to a free MSHR, for a line that no live MSHR holds,
-       so a lookup of a line with a live MSHR merges or is rejected.
+     - An allocation goes to an MSHR in the Free phase, for a line that no
+       live MSHR holds, so a lookup of a line with a live MSHR merges or is
+       rejected.
    * - ``mshr_merge_open``
      - A merge goes to an open MSHR of its own line, and never after the
        cycle in which that MSHR's install slot was taken (review finding 2).
@@ -51,14 +59,49 @@ written at S2.
    * - ``mshr_victim_guard``
      - An allocating miss never takes as its victim the way of a live MSHR,
        which still has targets to serve in that way (review finding R1).
+   * - ``mshr_ack_once``, ``mshr_ack_target``
+     - A write target handed to the acknowledge queue at the install gets
+       exactly one acknowledgement, with its own port and tag, and none
+       before the install.
+   * - ``mshr_ack_kept``
+     - An MSHR does not go to Free while it owes an acknowledgement.
+   * - ``mshr_ack_no_replay``, ``mshr_write_replay_failed``
+     - A write target handed over at the install never takes a replay slot,
+       and a write target takes one only after a failed fill.
+   * - ``mshr_ack_idle``
+     - An MSHR in the Ack phase takes no update from S2.
 
-The proof is by k-induction over 14 cycles. The base case needs that depth to
-reach the planted faults below, while the induction step already closes at 8.
-The assertions under "Check the invariants the induction needs" make it
-inductive: the free count, the install, replay and
-fill offers against their entries, the install and replay slots in S1 and S2
-against their MSHRs, one live MSHR per way, the reserved bit of every way an
-allocating MSHR holds, and the state that S2 writes back.
+The acknowledgement rules follow one write target, chosen freely by the
+solver when an allocation or merge brings it into an MSHR, through its
+hand-over at the install, its acknowledgement and its exit from the target
+list. The target is named by its MSHR and list slot, and invariants check that
+the slot holds it until then, so the choice covers every write target of every
+run within the proof's reach. The replay check compares the slot with the
+MSHR's head pointer when a replay slot is taken.
+
+An MSHR in the Ack phase has installed its line and released its way (the
+install or last replay S2 clears the reserved bit), and it only sends the
+acknowledgements of its write targets, whose bytes are already in the
+installed line. It takes no part in lookups, so a later miss on the same line
+allocates a second MSHR while the first still owes acknowledgements. This is
+safe because the older MSHR reads nothing of its line, way or data again: it
+takes no update (``mshr_ack_idle``), it offers no install, replay or fill
+read, and an acknowledgement carries only the port and tag of its target. A
+new allocation never takes it, because ``mshr_alloc_fresh`` and the free count
+use the Free phase, not the lookup flag. ``mshr_one_per_line``,
+``mshr_alloc_fresh``, ``mshr_victim_guard`` and the one-MSHR-per-way invariant
+are therefore stated over the MSHRs that take part in lookups.
+
+The ``prove`` task is k-induction over 14 cycles with smtbmc. The ``bmc``
+task checks the same assertions from reset over the same 14 cycles with ABC's
+``bmc3``, which reaches that depth far sooner than the base case of
+``prove``, so the planted faults below are run with it. The assertions under "Check the invariants the induction needs" make the
+proof inductive: the free count, the install, replay,
+acknowledgement and fill offers against their entries, the install and replay
+slots in S1 and S2 against their MSHRs, one live MSHR per way, the reserved bit
+of every way an allocating MSHR holds, the state that S2 writes back, the
+target counts and acknowledgement flags of every list, and the followed write
+target against its slot.
 
 The sizes are 4 MSHRs of 2 targets, 2 ports, 4 ways in 4 sets, 8-bit line
 addresses and 128-bit lines (``NumMshrs=4``, ``MaxTargets=2``,
@@ -70,7 +113,11 @@ S1, as the S0 arbiter ensures, so that same-set slots are two cycles apart.
 It leaves out the walker (no walk slots), the tag compare (the hit and its way
 are free inputs), the eviction buffer (its lookup, free count and entry index
 are free inputs) and the data array. The fill data, copies, credits and
-wake-ups reach the MSHRs as free inputs. The state RAM with its registered
+wake-ups reach the MSHRs as free inputs, and so does an S6 acknowledgement on
+the port of the offered MSHR acknowledgement, which holds that one back. The
+S0 holds of a port's reads while a replay waits for its credit, and of its
+writes while an MSHR acknowledgement waits, are not restated. They only remove
+port slots, which the harness issues freely. The state RAM with its registered
 forward is modelled as one register per set, read in the S1 cycle. Because
 the harness restates the S1 and S2 lines of ``lnd_tag_pipe``, a fault in those
 lines of the RTL is not seen by the proof.
@@ -144,8 +191,12 @@ pipeline's rules.
      - Rules
    * - ``lnd_mshr_chk``
      - one MSHR per line, no allocation for a line with a live MSHR, no merge
-       after the install slot was taken, one install slot per fill, and an
-       install offer that names its MSHR's line and way
+       after the install slot was taken, one install slot per fill, an
+       install offer that names its MSHR's line and way, an acknowledgement
+       only where the install handed one over and none left when the MSHR
+       frees, a replay slot for a write target only after a failed fill and
+       only for one not handed over, and no update of an MSHR in the Ack
+       phase
    * - ``lnd_slice_chk``
      - no victim way held by a live allocating MSHR, and no DRAM read of a
        line that has a live eviction entry without its B
@@ -157,12 +208,14 @@ pipeline's rules.
 Run times and results
 ---------------------
 
-The times below are wall and processor times of one run on the shared build
-machine, whose load average stood above 100 on 8 cores during these runs, so
-the wall times are far longer than on an idle machine. Together the proofs
-took 417 s of processor time. On an idle machine with 4 cores, and the four
-eviction buffer tasks run at once (``sby -j 4``), that should come to about
-3 minutes, but this was not measured.
+The times below were measured with ``/usr/bin/time`` around ``sby`` on the
+shared build machine, whose load average stood between 40 and 60 on 8 cores
+during these runs, so the wall times are several times longer than on an
+idle machine. The eviction buffer tasks ran two at a time (``sby -j 2``), and
+sby then reports no processor time per task, so the four tasks are given
+together, and so are the two MSHR tasks. Together the proofs took 400 s of
+processor time, which on 2 free cores should come to about 4 minutes, but
+this was not measured on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -172,26 +225,17 @@ eviction buffer tasks run at once (``sby -j 4``), that should come to about
      - Engine
      - Result
      - Time (wall, processor)
-   * - ``mshr.sby``
-     - smtbmc yices
-     - proved, k-induction, base case and step of 14 cycles
-     - 1,404 s, 172 s
-   * - ``evict.sby``, ``order``
+   * - ``mshr.sby``, ``prove`` and ``bmc``
+     - smtbmc yices, abc bmc3
+     - ``prove`` proved by k-induction, base case and step of 14 cycles;
+       ``bmc`` found no failure in 14 cycles
+     - 549 s, 267 s (``bmc`` alone, run before the last invariant was
+       added: 80 s, 17 s)
+   * - ``evict.sby``, all four tasks
      - abc pdr
-     - proved
-     - 142 s, 17 s
-   * - ``evict.sby``, ``retire``
-     - abc pdr
-     - proved
-     - 27 s, 7 s
-   * - ``evict.sby``, ``read``
-     - abc pdr
-     - proved
-     - 616 s, 79 s
-   * - ``evict.sby``, ``copy``
-     - abc pdr
-     - proved
-     - 621 s, 142 s
+     - ``read``, ``copy``, ``order`` and ``retire`` proved
+     - 522 s, 133 s (wall time to the end of ``copy`` 344 s, ``retire``
+       356 s, ``order`` 450 s and ``read`` 518 s)
 
 Planted faults
 --------------
@@ -201,7 +245,9 @@ Each proof was run on a copy of the RTL with one line changed, by
 ``dv/formal/mshr/faults.tsv`` and ``dv/formal/evict/faults.tsv`` (columns
 file, old line, new line and proof). A fault counts as caught only when the
 proof fails with a counterexample. A proof that ends undecided on a faulty
-copy is recorded as not caught.
+copy is recorded as not caught. The MSHR faults run the ``bmc`` task, and
+the eviction buffer faults the task named in the table. All 12 faults were
+caught.
 
 .. list-table::
    :header-rows: 1
@@ -215,26 +261,43 @@ copy is recorded as not caught.
      - ``lnd_tag_pipe_decide``: a port slot that hits an MSHR is planned as an
        allocation
      - ``mshr``
-     - caught, ``mshr_alloc_fresh`` (base case at 8 cycles)
+     - caught, ``mshr_alloc_fresh``
    * - M2
      - ``lnd_mshr_entry``: an MSHR stays open for merges in its install and
        replay phases
      - ``mshr``
-     - caught, ``mshr_merge_open``
+     - caught, ``replay_offer_line``
    * - M3
      - ``lnd_mshr``: the install arbiter no longer passes over the entry on
        offer
      - ``mshr``
-     - caught, ``install_offer_ready`` (base case at 8 cycles)
+     - caught, ``install_offer_ready``
    * - M4
      - ``lnd_tag_pipe_victim``: reserved ways are victim candidates
      - ``mshr``
-     - caught, ``mshr_victim_guard`` (base case at 8 cycles)
+     - caught, ``mshr_victim_guard``
    * - M5
      - ``lnd_tag_pipe_decide``: a served replay frees its way before the last
        target
      - ``mshr``
      - caught, the reserved-way invariant
+   * - M6
+     - ``lnd_mshr_entry``: a head write target already handed over to the
+       acknowledge queue may take a replay slot
+     - ``mshr``
+     - caught, ``mshr_ack_no_replay``
+   * - M7
+     - ``lnd_mshr_entry``: a sent acknowledgement stays queued
+     - ``mshr``
+     - caught, the acknowledge queue invariants (the count of
+       acknowledgements owed, no queued acknowledgement in a free MSHR, and a
+       queued target that is not yet sent)
+   * - M8
+     - ``lnd_mshr_entry``: an MSHR frees at the install although
+       acknowledgements are still queued
+     - ``mshr``
+     - caught, ``free_count_step`` and no queued acknowledgement in a free
+       MSHR (an earlier run of the same fault also failed ``mshr_ack_kept``)
    * - E1
      - ``lnd_evict``: a B may go to an entry that waits for an older B of its
        ID
@@ -254,8 +317,10 @@ copy is recorded as not caught.
      - ``retire``
      - caught, ``evict_retire_copy``
 
-Faults M1, M3 and M4 were run while the base case was 8 cycles deep. The
-final proof checks those cycles too. An MSHR kept open in its install phase
+Every fault was run against the harness and proof depth given above, after
+the merge with the install acknowledgements. Each line that faults M1 to M5
+and E1 to E4 change is still in the RTL, so none was moved. Faults M6 to
+M8 were added for the acknowledge queue. An MSHR kept open in its install phase
 alone was tried first and is not a fault the design can show: the install slot
 holds S0 in the cycle it is taken, so the next merge candidate reaches S2 only
 after the install's own S2, when the MSHR is in its replay phase and the S2
