@@ -209,7 +209,7 @@ Run times and results
 ---------------------
 
 The times below were measured with ``/usr/bin/time`` around ``sby`` on the
-shared build machine, whose load average stood between 40 and 60 on 8 cores
+shared build machine, whose load average stood between 20 and 60 on 8 cores
 during these runs, so the wall times are several times longer than on an
 idle machine. The eviction buffer tasks ran two at a time (``sby -j 2``), and
 sby then reports no processor time per task, so the four tasks are given
