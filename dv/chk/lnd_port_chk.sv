@@ -347,16 +347,21 @@ module lnd_port_chk (
   logic [DataWidth-1:0] rob_front_data;
   logic rob_front_error;
   rob_seg_t rob_seg;
+  rob_seg_t rob_front_seg;
   int rob_line;
 
+  // Copy the front segment out of the associative array before selecting its bits. A member
+  // select of an associative array element stops Verilator 5.052 with an internal error.
   always_comb begin
     rob_line_expected = rob_lines_q[s_axi_rid].size() != 0;
     rob_front = rob_line_expected ? rob_lines_q[s_axi_rid][0] : -1;
     rob_front_half = 1'b0;
     rob_front_data = '0;
     rob_front_error = 1'b0;
+    rob_front_seg = '0;
     if (rob_line_expected && rob_seg_of.exists(rob_front)) begin
-      rob_front_half  = rob_seg_of[rob_front].offset[LineOffsetBits-1];
+      rob_front_seg   = rob_seg_of[rob_front];
+      rob_front_half  = rob_front_seg.offset[LineOffsetBits-1];
       rob_front_data  = rob_data_of[rob_front][rob_front_half];
       rob_front_error = rob_error_of[rob_front][rob_front_half];
     end
