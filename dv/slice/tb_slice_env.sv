@@ -367,6 +367,7 @@ module tb_slice_env
   bus_event_t aw_log[$];
   bus_event_t wlast_log[$];
   bus_event_t b_log[$];
+  bus_event_t rearm_log[$];
   line_addr_t aw_order[$];
   line_addr_t w_order[$];
   int memory_open_reads;
@@ -398,6 +399,7 @@ module tb_slice_env
   longint unsigned write_replays;
   longint unsigned failed_write_replays;
   longint unsigned read_replays;
+  int unsigned acks_seen[NumPorts];
 
   // After a time-out the rest of a test skips its waits; the slice is reset at the end of it
   bit hung;
@@ -704,6 +706,7 @@ module tb_slice_env
     int key;
     open_t open;
     key = port * TagSpace + int'(wack.tag);
+    acks_seen[port]++;
     if (int'(wack.tag) >= WriteTags || !open_writes.exists(key)) begin
       error($sformatf("port %0d write ack for idle tag %0d", port, wack.tag));
       return;
@@ -885,6 +888,13 @@ module tb_slice_env
         failed_write_replays++;
       end else if (u_slice.mshr_tag_replay.target.write) write_replays++;
       else if (!u_slice.mshr_tag_replay.target.prefill) read_replays++;
+    end
+  end
+
+  // Log the lines of MSHRs re-armed by a replay that missed
+  always @(posedge clk) begin
+    if (dut_rst_n && u_slice.tag_mshr_op_valid_s2 && u_slice.tag_mshr_op_s2.op == lnd_slice_pkg::MshrOpRearm) begin
+      rearm_log.push_back('{u_slice.tag_mshr_op_s2.line_addr, cycle});
     end
   end
 

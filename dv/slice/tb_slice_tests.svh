@@ -1683,5 +1683,7 @@ task automatic run_tests();
   if (selected("merged_write_acks")) test_merged_write_acks();
   if (selected("install_edge_acks")) test_install_edge_acks();
   if (selected("failed_fill_acks")) test_failed_fill_acks();
+  if (selected("consume_rearm_acks")) test_consume_rearm_acks();
+  if (selected("replay_other_port")) test_replay_other_port();
 endtask
 
