@@ -403,7 +403,10 @@ was present before these plans and is exposed by one of their cases.
      - A read replay waits until the acknowledge queue of its MSHR is empty,
        so a re-arm never finds a queued ack, and a write target leaves the
        target list when its ack leaves.
-     - open
+     - ``slice_rearm_acks``, with the ack queued and sent at the re-arm and
+       a failing new fill. The design hands over at an install only the write
+       targets whose ack is neither queued nor sent, and a re-arm empties the
+       line buffer, so no change was needed
    * - 29
      - Port 2 reads X and misses, port 0 writes X and merges, and port 2
        then holds RREADY low until its response queues fill. The install
@@ -418,7 +421,9 @@ was present before these plans and is exposed by one of their cases.
        ports that have a read target in it. A request of another port cannot
        make a later read of one ID return older data than an earlier one.
        Check the rule in the pipeline model before it is built.
-     - open
+     - ``slice_replay_other``, and the ``pipe`` and ``msg`` runs of
+       ``make model`` with the rule, whose copies without it still find the
+       reversed reads
    * - 30
      - An MSHR holds a read of port 0 and a write of port 1, and a read of X
        from port 2 is rejected while the read waits to replay. The replay is
@@ -433,7 +438,8 @@ was present before these plans and is exposed by one of their cases.
      - The hazard table rejects requests to the line until the last read
        target is served. The Replay row also names the write targets of a
        failed fill.
-     - open
+     - ``slice_replay_other`` (a port with a read target is rejected and
+       woken by the replay), and the stuck-state check of the ``pipe`` run
    * - 31
      - An MSHR with only write targets installs line X in way 3, which is no
        longer reserved, and waits in Ack behind other acks. A miss with a
@@ -445,7 +451,8 @@ was present before these plans and is exposed by one of their cases.
      - low
      - State that an MSHR in Ack has no line and no way, and restrict both
        invariants and their checks to MSHRs outside Ack.
-     - open
+     - Stated in the slice design note (MSHRs) and the protocol model note
+       (What the models leave out)
    * - 32
      - The 32 MSHRs of a slice install within a few cycles of each other,
        each with seven merged writes ahead of a read. The pick serves one
@@ -455,4 +462,5 @@ was present before these plans and is exposed by one of their cases.
      - low
      - State the bound, or pick first the MSHRs that have a read waiting for
        their acks.
-     - open
+     - The bound of 224 cycles is stated in the slice design note (MSHRs).
+       No test measures it

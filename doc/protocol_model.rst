@@ -275,10 +275,16 @@ Install
   offered, is also safe.
 
 Replay phase
-  While an MSHR has installed its line and still has read targets to replay, every
-  port request to that line is rejected at S2 and retried after the MSHR's last
-  target is served or the MSHR is re-armed. One replay per MSHR is in the pipeline
-  at a time, and a replay needs a response credit of its target's port at S0.
+  While an MSHR has installed its line and still has read targets to replay, a
+  request to that line from a port with a read target in the MSHR is rejected at S2
+  and retried after the next wake-up. Only such a port can see its reads go
+  backwards, because its later read would otherwise hit the line ahead of its own
+  earlier read. A request of any other port is an ordinary lookup, so a port that
+  holds its responses back delays no other port's requests to the line. If the
+  line has gone (a consume-once read or a walk dropped it), that lookup misses and
+  is rejected too, until the replay re-arms the MSHR. One replay per MSHR is in the
+  pipeline at a time, and a replay needs a response credit of its target's port at
+  S0.
 
 Reserved way
   An allocating miss reserves its victim way, and the way stays reserved through
@@ -292,8 +298,8 @@ Re-arm
   A replay can still miss, because a consume-once target or an invalidating walk
   dropped the line. The MSHR is then re-armed into its own reserved way with a new
   fetch (a copy from the youngest full eviction entry of the line, or DRAM), and its
-  remaining targets are kept in order. A line therefore never has two MSHRs, and a
-  re-arm never needs a victim or an eviction entry.
+  remaining targets are kept in order. A line therefore never has two MSHRs that
+  fetch or replay it, and a re-arm never needs a victim or an eviction entry.
 
 Same-set gap and forward
   S0 issues no slot to the set of the slot in S1. S1 takes the state entry from the
@@ -384,6 +390,13 @@ following, which the slice and top-level tests must cover.
 * The acknowledge queue of an installed MSHR. The models acknowledge every merged
   write at the install in one step, as the design does, but leave out the
   per-port pick and the hold of a port's writes while its acknowledgement waits.
+  They therefore have no Ack phase, in which the design keeps an MSHR after its
+  last read target until its last acknowledgement has left. Such an MSHR holds no
+  line and no way, so its line can be evicted or dropped and a second MSHR can
+  take the line or the way meanwhile. The ownership property (one MSHR per line,
+  one per reserved way) holds for the MSHRs outside Ack only. A re-arm after a consume-once drop, with the write
+  acknowledgements of the first install queued or sent, is covered by the slice
+  test ``slice_rearm_acks``.
 * Progress in the pipeline model covers stuck states and the re-arm bound only.
   A cycle of replays that are rejected forever would not be reported there.
 * Four requests in all, at most two per port, one read ID per port, three targets

@@ -101,7 +101,10 @@ Requests and outcomes
        offered its install
      - Merge: a read appends a target, a write merges its bytes into the line
        buffer and appends an ack target. A full target list rejects
-   * - An MSHR holds the line in any other phase, or is non-allocating
+   * - An MSHR holds the installed line and replays its read targets, none
+       of them of the request's port, and the line hits
+     - Hit, as below
+   * - An MSHR holds the line in any other case, or is non-allocating
      - Reject
    * - Read hit
      - Response, RRPV 0. A consume-once read also invalidates the line, dirty
@@ -150,10 +153,11 @@ phase, up to eight targets in arrival order and a line buffer with a byte mask.
    * - Install
      - Install slot between S0 and S2
    * - Replay
-     - Read targets served one slot each, oldest first
+     - Read targets served one slot each, oldest first. After a failed fill
+       every target, write targets included, takes a slot
    * - Ack
      - Only write acknowledgements left to send. The MSHR takes no part in
-       lookups and holds no way
+       lookups and holds no line and no way
 
 Fill data merge under the bytes already written. A fill with an error on
 either beat installs nothing. Its MSHR goes to Replay, and every target,
@@ -168,14 +172,29 @@ install is offered, so at the install every write target already has its
 bytes in the line. The install therefore hands all write targets of the MSHR
 to its acknowledge queue (see below), and finishes a prefill target at the
 head. Each read target then takes a replay slot, oldest first, and waits
-while an older write target of its MSHR is still queued, which costs a few
-cycles. A read target is an ordinary lookup that hits the installed line. If
-the line has gone (a consume-once target dropped it), the replay misses and
-the MSHR is re-armed with a new fill into its own reserved way, keeping its
-remaining targets. Each MSHR has at most one replay in flight. When no read
-target is left, at the install or at the last replay, and acknowledgements
-are still queued, the MSHR goes to Ack. It is free again when its last
-acknowledgement has left.
+while an older write target of its MSHR still has its acknowledgement queued.
+That wait is bounded by the acknowledge pick below. With no write hit of the
+same port in the way, an MSHR is picked at least once in 32 cycles, so a read
+behind seven writes waits up to 7 × 32 = 224 cycles after the install, plus
+one cycle for each sent write target to leave the list. A pick lost to an S6
+acknowledgement of the same port costs the MSHR one more turn. A read target is an ordinary lookup that hits the installed line. If
+the line has gone (a consume-once target or a walk dropped it), the replay
+misses and the MSHR is re-armed with a new fill into its own reserved way,
+keeping its remaining targets. The re-arm empties the line buffer, so the new
+fill holds none of the bytes that the drop removed, and the next install
+hands over only the write targets that merged after the re-arm. A write
+target whose acknowledgement was queued or sent before the re-arm is never
+handed over again, and it keeps its OKAY even if the new fill fails. Each
+MSHR has at most one replay in flight. When no read target is left, at the
+install or at the last replay, and acknowledgements are still queued, the
+MSHR goes to Ack. It is free again when its last acknowledgement has left.
+
+An MSHR in Ack holds no line and no way, because its line is installed and
+its way released. Its line can therefore be evicted, or dropped by a
+consume-once read, and a later miss to that line, or a miss that chooses that
+way, can take a second MSHR while the first one still sends its
+acknowledgements. The rule of one MSHR per line and one per reserved way
+applies to MSHRs outside Ack.
 
 Write acknowledgements
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -222,8 +241,13 @@ Hazards
      - A line stays reserved until its MSHR has served its last read target,
        so it is never a victim before its reads are answered
    * - Reads of one ID seeing data go backwards
-     - Port requests to a line whose MSHR is replaying are rejected until the
-       MSHR retires
+     - While an installed MSHR has read targets to replay, a request to its
+       line from a port with a read target in it is rejected, and the queue
+       is woken when the MSHR serves a target. Requests of other ports hit
+       the line like any other request
+   * - Request to the line of a failed fill or a non-allocating MSHR
+     - Rejected until the MSHR has served its last target. The last replay
+       is a wake-up
    * - Replay misses after a consume-once target dropped the line
      - Re-arm into the MSHR's own way, keeping its targets
    * - Eviction entry retires in the cycle it is matched

@@ -136,6 +136,19 @@ begin
   return -1;
 end;
 
+-- Does port p have a read target in MSHR m
+function has_read_target(m : mshr_t; p : port_t) : boolean;
+begin
+  for i : 0..MAX_TARGETS-1 do
+    if i < mshr[m].ntgt then
+      if mshr[m].tgt[i].port = p & is_read(port[mshr[m].tgt[i].port].req[mshr[m].tgt[i].slot].op) then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
 function mshr_of(x : line_t) : opt_t;
 begin
   for m : mshr_t do
@@ -535,7 +548,8 @@ ruleset p : port_t; op : op_t; x : line_t; mk : mask_t; v : way_t do
     h := hit_way(x);
     m := mshr_of(x);
 
-    if m != -1 & FIX_REPLAY_BLOCK & mshr[m].phase = M_REPLAY then
+    -- only a port with a read target in the MSHR can see its reads go backwards
+    if m != -1 & FIX_REPLAY_BLOCK & mshr[m].phase = M_REPLAY & has_read_target(m, p) then
       reject(p);
 
     elsif h != -1 then

@@ -188,6 +188,19 @@ begin
   return -1;
 end;
 
+-- Does port p have a read target in MSHR m
+function has_read_target(m : mshr_t; p : port_t) : boolean;
+begin
+  for i : 0..MAX_TARGETS-1 do
+    if i < mshr[m].ntgt then
+      if mshr[m].tgt[i].port = p & is_read(port[mshr[m].tgt[i].port].req[mshr[m].tgt[i].slot].op) then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
 function free_mshr() : opt_t;
 begin
   for m : mshr_t do
@@ -833,7 +846,8 @@ ruleset v : way_t do
         commit := true;
         assert s = port[p].commit "port request resolved out of order";
 
-        if m != -1 & FIX_REPLAY_BLOCK & mshr[m].phase = M_REPLAY then
+        -- only a port with a read target in the MSHR can see its reads go backwards
+        if m != -1 & FIX_REPLAY_BLOCK & mshr[m].phase = M_REPLAY & has_read_target(m, p) then
           commit := false;
 
         elsif s2.hit != -1 then

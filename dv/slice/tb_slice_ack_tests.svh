@@ -393,9 +393,9 @@ task automatic test_replay_other_port();
   test_begin("replay_other_port");
   cases = 0;
   for (int credits = 0; credits < 2; credits++) begin
-    for (int after = 0; after < 3; after++) begin
+    for (int after = 0; after < 4; after++) begin
       line_addr_t line, filler, other;
-      int unsigned held_id, write_id, read_id, next_id;
+      int unsigned held_id, write_id, read_id, next_id, own_id;
       longint unsigned sent;
       string label;
       label = $sformatf("credits %0d request %0d", credits, after);
@@ -416,31 +416,39 @@ task automatic test_replay_other_port();
                   "%s: merged write not answered OKAY", label));
       expect_true(!is_done(held_id), $sformatf("%s: held read answered without credits", label));
 
-      // Port 0 reads X, writes X or consumes X, then hits another line
+      // Port 0 reads X, writes X or consumes X, or port 3 reads X, then the same port hits
+      // another line
       tick();
       sent = cycle;
       case (after)
         0: read_id = send_read(0, line, BothHalves, AllWays);
         1: read_id = send_write(0, line, rand_line(), write_granule(1), AllWays);
-        default: read_id = send_read(0, line, 2'b01, AllWays);
+        2: read_id = send_read(0, line, BothHalves, AllWays, '0, 1'b1);
+        default: read_id = send_read(3, line, 2'b01, AllWays);
       endcase
-      next_id = send_read(0, other, 2'b01, AllWays);
+      next_id = send_read(after == 3 ? 3 : 0, other, 2'b01, AllWays);
       while (!(is_done(read_id) && is_done(next_id)) && cycle < sent + Bound) tick();
       expect_true(is_done(read_id), $sformatf(
                   "%s: port 0 request to X held while port 2 holds its read target", label));
       expect_true(is_done(next_id), $sformatf("%s: port 0 hit held behind its request to X", label
                   ));
       expect_true(!is_done(held_id), $sformatf("%s: held read answered without credits", label));
+
+      // Port 2 writes X behind its own held read, so the write waits for the read's replay
+      own_id = send_write(2, line, rand_line(), write_granule(2), AllWays);
+      tick(50);
+      expect_true(!is_done(own_id), $sformatf(
+                  "%s: port 2 write to X passed its own read target", label));
       if (is_done(read_id)) begin
-        $display("%s: %s port 0 request to X done in %0d cycles", name, label,
-                 done_cycle[read_id] - sent);
+        $display("%s: %s request to X done in %0d cycles", name, label, done_cycle[read_id] - sent);
       end
 
       // Release port 2; its read returns the line with port 0's writes or without them
       hold_drain[2] = 1'b0;
       run_wait(held_id, "held read after the release", 4000);
-      run_wait(read_id, "port 0 request to X after the release", 4000);
-      run_wait(next_id, "port 0 hit after the release", 4000);
+      run_wait(own_id, "port 2 write after its read", 4000);
+      run_wait(read_id, "request to X after the release", 4000);
+      run_wait(next_id, "hit after the release", 4000);
       cases++;
     end
   end

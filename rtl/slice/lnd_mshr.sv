@@ -77,6 +77,8 @@ module lnd_mshr
   logic          [      NumMshrs-1:0] entry_fill_err;
   logic          [      NumMshrs-1:0] entry_open;
   logic          [      NumMshrs-1:0] entry_full;
+  logic          [      NumMshrs-1:0] entry_installed;
+  logic          [      NumPorts-1:0] entry_read_ports   [NumMshrs];
   logic          [      NumMshrs-1:0] entry_install_req;
   logic          [      NumMshrs-1:0] entry_replay_req;
   logic          [      NumMshrs-1:0] entry_ar_req;
@@ -206,6 +208,8 @@ module lnd_mshr
         .entry_mshr_fill_err      (entry_fill_err[i]),
         .entry_mshr_open          (entry_open[i]),
         .entry_mshr_full          (entry_full[i]),
+        .entry_mshr_installed     (entry_installed[i]),
+        .entry_mshr_read_ports    (entry_read_ports[i]),
         .entry_mshr_install_req   (entry_install_req[i]),
         .entry_mshr_replay_req    (entry_replay_req[i]),
         .entry_mshr_ar_req        (entry_ar_req[i]),
@@ -229,10 +233,17 @@ module lnd_mshr
     for (int i = 0; i < NumMshrs; i++) begin
       lookup_hit[i] = entry_valid[i] && (entry_line_addr[i] == tag_mshr_lookup_addr_s1);
     end
-    mshr_tag_match_s1.hit  = |lookup_hit;
-    mshr_tag_match_s1.idx  = encode(lookup_hit);
+    mshr_tag_match_s1.hit = |lookup_hit;
+    mshr_tag_match_s1.idx = encode(lookup_hit);
     mshr_tag_match_s1.open = |(lookup_hit & entry_open);
     mshr_tag_match_s1.full = |(lookup_hit & entry_full);
+    mshr_tag_match_s1.installed = |(lookup_hit & entry_installed);
+    mshr_tag_match_s1.read_ports = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (lookup_hit[i]) begin
+        mshr_tag_match_s1.read_ports = mshr_tag_match_s1.read_ports | entry_read_ports[i];
+      end
+    end
   end
 
   assign mshr_tag_open = entry_open;

@@ -40,6 +40,8 @@ module lnd_mshr_entry
     output logic                              entry_mshr_fill_err,
     output logic                              entry_mshr_open,
     output logic                              entry_mshr_full,
+    output logic                              entry_mshr_installed,
+    output logic         [      NumPorts-1:0] entry_mshr_read_ports,
     output logic                              entry_mshr_install_req,
     output logic                              entry_mshr_replay_req,
     output logic                              entry_mshr_ar_req,
@@ -100,6 +102,7 @@ module lnd_mshr_entry
   logic                             pop_target;
   logic                             pop_sent;
   logic          [  MaxTargets-1:0] in_list;
+  logic          [    NumPorts-1:0] read_ports;
   logic          [  MaxTargets-1:0] hand_over;
   logic          [  MaxTargets-1:0] ack_pend_q;
   logic          [  MaxTargets-1:0] ack_pend_d;
@@ -352,6 +355,16 @@ module lnd_mshr_entry
     end
   end
 
+  // Find the ports that have a read target in the list
+  always_comb begin
+    read_ports = '0;
+    for (int slot = 0; slot < MaxTargets; slot++) begin
+      if (in_list[slot] && !targets_q[slot].write && !targets_q[slot].prefill) begin
+        read_ports[targets_q[slot].port] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     ack_left = ack_pend_q;
     if (mshr_entry_ack_take) begin
@@ -474,6 +487,8 @@ module lnd_mshr_entry
   assign entry_mshr_open = allocating_q && (phase_q inside {MshrFetchAr, MshrFetchR, MshrCopyReq,
                                                                MshrCopyWait, MshrReady});
   assign entry_mshr_full = (count_q == target_count_t'(MaxTargets));
+  assign entry_mshr_installed = (phase_q == MshrReplay) && allocating_q && !fill_err_q;
+  assign entry_mshr_read_ports = read_ports;
   assign entry_mshr_install_req = (phase_q == MshrReady);
   assign entry_mshr_replay_req = (phase_q == MshrReplay) && !busy_q && !wait_q && head_live;
   assign entry_mshr_ar_req = (phase_q == MshrFetchAr);

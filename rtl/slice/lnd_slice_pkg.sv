@@ -106,10 +106,12 @@ package lnd_slice_pkg;
 
   // MSHR lookup at S1
   typedef struct packed {
-    logic      hit;
-    mshr_idx_t idx;
-    logic      open;
-    logic      full;
+    logic                hit;
+    mshr_idx_t           idx;
+    logic                open;
+    logic                full;
+    logic                installed;
+    logic [NumPorts-1:0] read_ports;
   } mshr_match_t;
 
   // Install request of an MSHR whose line is complete

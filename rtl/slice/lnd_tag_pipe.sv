@@ -594,6 +594,8 @@ module lnd_tag_pipe
       .hit_s1(|hit_s1),
       .mshr_hit_s1(mshr_match_s1.hit),
       .mshr_idx_s1(mshr_match_s1.idx),
+      .mshr_installed_s1(mshr_match_s1.installed),
+      .mshr_read_ports_s1(mshr_match_s1.read_ports),
       .evict_full_s1(evict_match_s1.hit_full),
       .evict_partial_s1(evict_match_s1.hit_partial),
       .victim_found_s1(victim_found_s1),

@@ -16,6 +16,8 @@ module lnd_tag_pipe_decide
     input logic hit_s1,
     input logic mshr_hit_s1,
     input mshr_idx_t mshr_idx_s1,
+    input logic mshr_installed_s1,
+    input logic [NumPorts-1:0] mshr_read_ports_s1,
     input logic evict_full_s1,
     input logic evict_partial_s1,
     input logic victim_found_s1,
@@ -123,6 +125,7 @@ module lnd_tag_pipe_decide
   logic       port_s1;
   logic       prefill_s1;
   logic       write_s1;
+  logic       shared_s1;
   logic       install_closing_s2;
   logic       holder_other_s2;
   logic       mshr_avail_s2;
@@ -141,11 +144,15 @@ module lnd_tag_pipe_decide
   assign prefill_s1 = valid_s1 && (slot_s1.kind == SlotPrefill);
   assign write_s1 = port_s1 && slot_s1.hdr.write;
 
+  // Let a port with no read target in an installed MSHR that is replaying hit the line. Only a
+  // port with a read target waiting there could see its reads go backwards.
+  assign shared_s1 = mshr_installed_s1 && !mshr_read_ports_s1[slot_s1.port] && hit_s1;
+
   always_comb begin
     logic fetch;
     fetch = !(write_s1 && slot_s1.hdr.stash && full_line_s1);
-    case_s1.merge = port_s1 && mshr_hit_s1;
-    case_s1.hit = port_s1 && !mshr_hit_s1 && hit_s1;
+    case_s1.merge = port_s1 && mshr_hit_s1 && !shared_s1;
+    case_s1.hit = port_s1 && (!mshr_hit_s1 || shared_s1) && hit_s1;
     case_s1.around = write_s1 && !mshr_hit_s1 && !hit_s1 && !allocating_s1;
     case_s1.pf_done = prefill_s1 && (hit_s1 || mshr_hit_s1 || !allocating_s1);
     case_s1.miss = (port_s1 && !mshr_hit_s1 && !hit_s1 && !(write_s1 && !allocating_s1)) ||
