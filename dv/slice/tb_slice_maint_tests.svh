@@ -278,8 +278,9 @@ task automatic test_walk_rearm();
     longint unsigned start, fill_ar, since;
     int cycles;
     bit ok;
+    // Keep the filler out of the line's set, so that a one-way miss cannot evict it
     line = fresh_line(rand_set());
-    filler = fresh_line(rand_set());
+    filler = fresh_line((set_index(line) + 1 + below(SetsPerSlice - 1)) % SetsPerSlice);
     mask = variant % 2 == 0 ? AllWays : one_way(below(NumWays));
     write_id = 0;
     prime(0, filler, AllWays);
