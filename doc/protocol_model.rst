@@ -202,6 +202,18 @@ minutes. If a run takes longer than five minutes on your machine, set
 space more than tenfold, and give the walk model fewer commands per run
 (``FIRST_CMD`` and ``LAST_CMD``).
 
+The message and pipeline rows were measured again after the replay rule was
+narrowed to the ports that have a read target in the MSHR (see Replay phase
+below). These two runs shared the machine at a load average of 45 to 66, and
+the message model got about a fifth of a core, so their times are not
+comparable with the others. Their state counts changed by less than 4%
+(1,132,334 and 5,237,257 with the old rule). Both find no error, and the copies
+with the rule switched off still find reversed same-ID reads
+(``pipe_no_replay_block`` in 41 s). A copy of the pipeline model with an error
+placed where a port without a read target hits the line of a replaying MSHR
+reached that error in 80 s, so the models explore the requests that the narrower
+rule lets through.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 42 14 12 14
@@ -214,14 +226,14 @@ space more than tenfold, and give the walk model fewer commands per run
    * - Message
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 4 requests,
        1 walk
-     - 1,132,334
-     - 143 s
+     - 1,112,175
+     - 1,596 s (see below)
      - No error
    * - Pipeline
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 4 requests,
        1 walk, response queue depth 1
-     - 5,237,257
-     - 172 s
+     - 5,402,803
+     - 366 s (see below)
      - No error
    * - Walk (``walk_part``)
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 2 requests,
