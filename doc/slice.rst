@@ -177,9 +177,11 @@ That wait is bounded by the acknowledge pick below. With no write hit of the
 same port in the way, an MSHR is picked at least once in 32 cycles, so a read
 behind seven writes waits up to 7 × 32 = 224 cycles after the install, plus
 one cycle for each sent write target to leave the list. A pick lost to an S6
-acknowledgement of the same port costs the MSHR one more turn. A read target is an ordinary lookup that hits the installed line. If
-the line has gone (a consume-once target or a walk dropped it), the replay
-misses and the MSHR is re-armed with a new fill into its own reserved way,
+acknowledgement of the same port costs the MSHR one more turn.
+
+A read target is an ordinary lookup that hits the installed line. If the line
+has gone (a consume-once read or a walk dropped it), the replay misses and
+the MSHR is re-armed with a new fill into its own reserved way,
 keeping its remaining targets. The re-arm empties the line buffer, so the new
 fill holds none of the bytes that the drop removed, and the next install
 hands over only the write targets that merged after the re-arm. A write
