@@ -202,6 +202,18 @@ minutes. If a run takes longer than five minutes on your machine, set
 space more than tenfold, and give the walk model fewer commands per run
 (``FIRST_CMD`` and ``LAST_CMD``).
 
+The message and pipeline rows were measured again after the replay rule was
+narrowed to the ports that have a read target in the MSHR (see Replay phase
+below). These two runs shared the machine at a load average of 45 to 66, and
+the message model got about a fifth of a core, so their times are not
+comparable with the others. Their state counts changed by less than 4%
+(1,132,334 and 5,237,257 with the old rule). Both find no error, and the copies
+with the rule switched off still find reversed same-ID reads
+(``pipe_no_replay_block`` in 41 s). A copy of the pipeline model with an error
+placed where a port without a read target hits the line of a replaying MSHR
+reached that error in 80 s, so the models explore the requests that the narrower
+rule lets through.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 42 14 12 14
@@ -214,14 +226,14 @@ space more than tenfold, and give the walk model fewer commands per run
    * - Message
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 4 requests,
        1 walk
-     - 1,132,334
-     - 143 s
+     - 1,112,175
+     - 1,596 s (see below)
      - No error
    * - Pipeline
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 4 requests,
        1 walk, response queue depth 1
-     - 5,237,257
-     - 172 s
+     - 5,402,803
+     - 366 s (see below)
      - No error
    * - Walk (``walk_part``)
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 2 requests,
@@ -275,10 +287,16 @@ Install
   offered, is also safe.
 
 Replay phase
-  While an MSHR has installed its line and still has read targets to replay, every
-  port request to that line is rejected at S2 and retried after the MSHR's last
-  target is served or the MSHR is re-armed. One replay per MSHR is in the pipeline
-  at a time, and a replay needs a response credit of its target's port at S0.
+  While an MSHR has installed its line and still has read targets to replay, a
+  request to that line from a port with a read target in the MSHR is rejected at S2
+  and retried after the next wake-up. Only such a port can see its reads go
+  backwards, because its later read would otherwise hit the line ahead of its own
+  earlier read. A request of any other port is an ordinary lookup, so a port that
+  holds its responses back delays no other port's requests to the line. If the
+  line has gone (a consume-once read or a walk dropped it), that lookup misses and
+  is rejected too, until the replay re-arms the MSHR. One replay per MSHR is in the
+  pipeline at a time, and a replay needs a response credit of its target's port at
+  S0.
 
 Reserved way
   An allocating miss reserves its victim way, and the way stays reserved through
@@ -292,8 +310,8 @@ Re-arm
   A replay can still miss, because a consume-once target or an invalidating walk
   dropped the line. The MSHR is then re-armed into its own reserved way with a new
   fetch (a copy from the youngest full eviction entry of the line, or DRAM), and its
-  remaining targets are kept in order. A line therefore never has two MSHRs, and a
-  re-arm never needs a victim or an eviction entry.
+  remaining targets are kept in order. A line therefore never has two MSHRs that
+  fetch or replay it, and a re-arm never needs a victim or an eviction entry.
 
 Same-set gap and forward
   S0 issues no slot to the set of the slot in S1. S1 takes the state entry from the
@@ -384,6 +402,13 @@ following, which the slice and top-level tests must cover.
 * The acknowledge queue of an installed MSHR. The models acknowledge every merged
   write at the install in one step, as the design does, but leave out the
   per-port pick and the hold of a port's writes while its acknowledgement waits.
+  They therefore have no Ack phase, in which the design keeps an MSHR after its
+  last read target until its last acknowledgement has left. Such an MSHR holds no
+  line and no way, so its line can be evicted or dropped and a second MSHR can
+  take the line or the way meanwhile. The ownership property (one MSHR per line,
+  one per reserved way) holds for the MSHRs outside Ack only. A re-arm after a consume-once drop, with the write
+  acknowledgements of the first install queued or sent, is covered by the slice
+  test ``slice_rearm_acks``.
 * Progress in the pipeline model covers stuck states and the re-arm bound only.
   A cycle of replays that are rejected forever would not be reported there.
 * Four requests in all, at most two per port, one read ID per port, three targets
