@@ -35,7 +35,7 @@ module lnd_formal_in_queue
   logic push_q;
   logic other_push_q;
   line_req_t link_req_q;
-  line_req_t link_prev_q;
+  req_hdr_t link_prev_hdr_q;
   line_req_t new_req;
 
   seq_t reserve_seq_q;
@@ -85,7 +85,7 @@ module lnd_formal_in_queue
       link_req_q <= new_req;
     end
     if (push_q || other_push_q) begin
-      link_prev_q <= link_req_q;
+      link_prev_hdr_q <= link_req_q.hdr;
     end
   end
 
@@ -101,7 +101,7 @@ module lnd_formal_in_queue
       .queue_link_data_space    (queue_link_data_space),
       .link_queue_push          (push_q),
       .link_queue_req           (link_req_q),
-      .link_queue_req_prev      (link_prev_q),
+      .link_queue_hdr_prev      (link_prev_hdr_q),
       .xbar_slice_req_valid     (xbar_slice_req_valid),
       .xbar_slice_req           (xbar_slice_req),
       .slice_xbar_req_issue     (slice_issue),
