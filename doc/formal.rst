@@ -46,7 +46,7 @@ on the copy and passes only if that proof reports FAIL. It is not part of CI.
      - ``Depth`` 3, ``DataDepth`` 2
      - Bounded, depth 11
      - ``abc bmc3``
-     - 24 s
+     - 26 s
    * - ``rob/rob.sby``
      - ``lnd_port_rob``
      - ``Entries`` 8, IDs 0 and 1
@@ -75,7 +75,9 @@ on the copy and passes only if that proof reports FAIL. It is not part of CI.
 The times are those of one ``make formal`` run with ``FORMAL_JOBS=4``, which
 took 64 s in all on a machine heavily loaded by other work. An earlier run
 with ``FORMAL_JOBS=2`` took 93 s. ``make formal-faults`` with one job took
-86 s.
+86 s. The input queue's time is taken from a later ``make formal`` run with
+``FORMAL_JOBS=4`` on the queue that reads write data from its slots, and its
+faults f04 and f08 failed their proof in 5 s and 6 s.
 
 Epoch commit
 ------------
@@ -114,7 +116,7 @@ Crossbar input queue
 The harness drives the queue as the request link does: a request reserves at
 the link handshake when the queue shows space for it and its write halves,
 and is pushed in the next cycle, and a push into another slice's queue
-replaces the link's copy of the last pushed request. Each request carries its
+replaces the link's copy of the last pushed header. Each request carries its
 sequence number in the low bits of its line address, and a followed request
 (any sequence number, held for the run) is recorded with its header fields
 and the low 8 data bits and 4 strobe bits of each half. The slice side issues
@@ -130,14 +132,21 @@ in one cycle. The proof shows that:
 - the queue shows space exactly while fewer than ``Depth`` requests are
   reserved and not committed.
 
+The queue shows a held write's data straight from the slot that the data
+issue pointer of each half names, and only the header passes through the
+header store and the head register. The data compare is made in every cycle
+that the followed request is presented, so it covers the data issue pointers
+through issue, commit and rewind.
+
 The proof is bounded at depth 11, chosen to keep ``make formal`` short. Fault
-f04 below shows that it reaches the forward of a slot written in the cycle it
-is read. Only the compared data bits are driven. A PDR run of the same harness
-at ``Depth`` 2 and ``DataDepth`` 1 proved the properties without a bound in
-681 s, too long for ``make formal``, and no target repeats it. The proof
-writes no trace (``aigsmt none``), because sby stops with an error while it
-converts a ``bmc3`` trace of this harness. To see a counterexample, run the
-harness with the engine ``smtbmc yices``.
+f04 below shows that it reaches the forward of a header written in the cycle
+it is read, and fault f08 that it reaches a data issue pointer that steps on
+a read. Only the compared data bits are driven. A PDR run of the harness at
+``Depth`` 3 and ``DataDepth`` 2 was stopped undecided after 240 s, so no
+unbounded result is claimed. The proof writes no trace (``aigsmt none``),
+because sby stops with an error while it converts a ``bmc3`` trace of this
+harness. To see a counterexample, run the harness with the engine ``smtbmc
+yices``.
 
 Reorder buffer
 --------------
@@ -266,8 +275,8 @@ Planted faults
      - FAIL, caught
    * - f04
      - Input queue
-     - ``lnd_xbar_in_queue``: a slot written in its read cycle is read from the
-       store instead of the link's copy
+     - ``lnd_xbar_in_queue``: a header written in its read cycle is read from
+       the store instead of the link's copy
      - FAIL, caught
    * - f05
      - Reorder buffer
@@ -280,6 +289,11 @@ Planted faults
    * - f07
      - Port slot
      - ``lnd_tag_pipe_arb``: the port round-robin pointer never moves
+     - FAIL, caught
+   * - f08
+     - Input queue
+     - ``lnd_xbar_in_queue``: the data issue pointer of a half steps on every
+       issue, reads included
      - FAIL, caught
 
 The checker assertions were run once against three of the faults, each on a
