@@ -296,10 +296,11 @@ Planted faults
        issue, reads included
      - FAIL, caught
 
-The checker assertions were run once against three of the faults, each on a
-copy, in the simulator. Fault f04 fails crossbar test ``xbar_small`` through
-the input queue's reference queue (and its older slot checks), f05 fails port
-test ``port_1`` through the reorder buffer reference (and the RLAST check),
-and f06 fails slice test ``slice_1`` through the walk slot bound alone.
+The checker assertions were run against four of the faults, each on a copy,
+in the simulator. Faults f04 and f08 each fail crossbar test ``xbar_small``
+through the input queue's reference queue and also its data issue pointer
+check. Fault f05 fails port test ``port_1`` through the reorder buffer
+reference (and the RLAST check), and f06 fails slice test ``slice_1`` through
+the walk slot bound alone.
 
 .. include:: formal_hazards.rst
