@@ -84,8 +84,8 @@ Epoch commit
 
 The harness holds partition control with idle slices and engines, and the read
 and write splitters of one port, which take the mask snapshot. It models the
-APB master (``penable`` only with ``psel``, an access phase after each setup
-phase, address and data held), and keeps its own copy of the arm bit, the
+APB master (``penable`` only with ``psel`` and after a setup phase, an access
+phase after each setup phase, address and data held), and keeps its own copy of the arm bit, the
 shadow set and the active set, written from the APB writes that complete
 without ``pslverr`` and committed on ``frame_sync`` while armed or on a
 ``COMMIT_CTRL`` write with the commit bit. The proof shows that:

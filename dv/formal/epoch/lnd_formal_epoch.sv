@@ -172,6 +172,7 @@ module lnd_formal_epoch
   end
   always_comb begin
     assume (!penable || psel);
+    assume (!penable || apb_setup_q);
     assume (!apb_setup_q || (psel && penable));
     assume (!apb_setup_q || apb_req_q == {pwrite, paddr, pwdata});
   end
