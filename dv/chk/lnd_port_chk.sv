@@ -339,8 +339,12 @@ module lnd_port_chk (
   int rob_serial_of[RobEntries];
   int rob_lines_q[256][$];
   rob_seg_t rob_seg_of[int];
-  logic [DataWidth-1:0] rob_data_of[int][BeatsPerLine];
-  logic rob_error_of[int][BeatsPerLine];
+  logic [BeatsPerLine-1:0][DataWidth-1:0] rob_data_of[int];
+  logic [BeatsPerLine-1:0] rob_error_of[int];
+  logic [BeatsPerLine-1:0][DataWidth-1:0] rob_front_beats;
+  logic [BeatsPerLine-1:0] rob_front_errors;
+  logic [BeatsPerLine-1:0][DataWidth-1:0] rob_arrived_beats;
+  logic [BeatsPerLine-1:0] rob_arrived_errors;
   logic rob_line_expected;
   int rob_front;
   logic rob_front_half;
@@ -359,11 +363,15 @@ module lnd_port_chk (
     rob_front_data = '0;
     rob_front_error = 1'b0;
     rob_front_seg = '0;
+    rob_front_beats = '0;
+    rob_front_errors = '0;
     if (rob_line_expected && rob_seg_of.exists(rob_front)) begin
-      rob_front_seg   = rob_seg_of[rob_front];
-      rob_front_half  = rob_front_seg.offset[LineOffsetBits-1];
-      rob_front_data  = rob_data_of[rob_front][rob_front_half];
-      rob_front_error = rob_error_of[rob_front][rob_front_half];
+      rob_front_seg = rob_seg_of[rob_front];
+      rob_front_half = rob_front_seg.offset[LineOffsetBits-1];
+      rob_front_beats = rob_data_of[rob_front];
+      rob_front_errors = rob_error_of[rob_front];
+      rob_front_data = rob_front_beats[rob_front_half];
+      rob_front_error = rob_front_errors[rob_front_half];
     end
   end
 
@@ -392,8 +400,12 @@ module lnd_port_chk (
       end
       if (xbar_port_rsp_valid) begin
         rob_line = rob_serial_of[xbar_port_rsp_beat.rob_idx];
-        rob_data_of[rob_line][xbar_port_rsp_beat.beat] = xbar_port_rsp_beat.data;
-        rob_error_of[rob_line][xbar_port_rsp_beat.beat] = xbar_port_rsp_beat.slverr;
+        rob_arrived_beats = rob_data_of.exists(rob_line) ? rob_data_of[rob_line] : 'x;
+        rob_arrived_errors = rob_error_of.exists(rob_line) ? rob_error_of[rob_line] : 'x;
+        rob_arrived_beats[xbar_port_rsp_beat.beat] = xbar_port_rsp_beat.data;
+        rob_arrived_errors[xbar_port_rsp_beat.beat] = xbar_port_rsp_beat.slverr;
+        rob_data_of[rob_line] = rob_arrived_beats;
+        rob_error_of[rob_line] = rob_arrived_errors;
       end
       if (rob_alloc_valid) begin
         rob_serial_of[rob_alloc_idx] = rob_serial_q;
