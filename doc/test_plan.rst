@@ -162,6 +162,18 @@ to its coverage data with the covergroup, coverpoint and bin name in its
 instance path, a covergroup must not be placed in a module that is bound more
 than once.
 
+The one exception is the full response queue, sampled by
+``dv/cov/lnd_xbar_cov.sv`` (covergroup ``cg_xbar_rsp_full``). It is bound into
+``lnd_xbar`` by ``dv/xbar/tb_xbar.f`` only, and counts a fill only when the
+crossbar is built with the block's depth of 16, so the bins come from
+``xbar_16``. A response queue cannot fill in the block. A slice takes the
+credits of a line's two beats when the request enters its tag pipeline, and a
+credit returns one cycle after its beat is popped. While a queue holds beats,
+the port's round-robin arbiter pops it at least every fourth cycle, which is
+sooner than the slice can turn the returned credits into written beats, so a
+queue never holds all 16 beats. The slice models of the crossbar testbench can
+write a beat in the cycle its credit returns, so their queues do fill.
+
 ``dv/coverage/check_points.py`` takes the merged coverage data of
 ``make coverage`` and the list of required bins in
 ``dv/coverage/cover_points.tsv``, prints every bin with its count, and fails
@@ -215,8 +227,8 @@ returns 0 in Verilator 5.052.
        ``top_maint_busy``, ``top_maint_reclaim``, ``top_prefill_queue``,
        except the two DECERR bins
    * - Response queue full
-     - A slice's response queue to each port full
-     - None
+     - A slice's response queue to each port full, at depth 16
+     - ``xbar_16``
    * - Pool counts
      - Every slice at 0, 31 and 32 MSHRs in use, and 0 and 32 eviction
        entries in use

@@ -1,12 +1,5 @@
 // Cover point bind
 
-// Full response queue of slice s to port p
-`define LND_COV_RSP_FULL(s, p) \
-  ((u_xbar.g_slice[s].g_queue[p].u_rsp_queue.write_ptr_q.idx \
-    == u_xbar.g_slice[s].g_queue[p].u_rsp_queue.read_ptr_q.idx) \
-   && (u_xbar.g_slice[s].g_queue[p].u_rsp_queue.write_ptr_q.phase \
-    != u_xbar.g_slice[s].g_queue[p].u_rsp_queue.read_ptr_q.phase))
-
 bind lnd_llc lnd_llc_cov u_lnd_llc_cov (
     .clk(clk),
     .rst_n(sync_rst_n),
@@ -159,24 +152,6 @@ bind lnd_llc lnd_llc_cov u_lnd_llc_cov (
     .s_axi_bvalid(s_axi_bvalid),
     .s_axi_bready(s_axi_bready),
     .s_axi_bresp(s_axi_bresp),
-    .rsp_queue_full({
-      `LND_COV_RSP_FULL(3, 3),
-      `LND_COV_RSP_FULL(3, 2),
-      `LND_COV_RSP_FULL(3, 1),
-      `LND_COV_RSP_FULL(3, 0),
-      `LND_COV_RSP_FULL(2, 3),
-      `LND_COV_RSP_FULL(2, 2),
-      `LND_COV_RSP_FULL(2, 1),
-      `LND_COV_RSP_FULL(2, 0),
-      `LND_COV_RSP_FULL(1, 3),
-      `LND_COV_RSP_FULL(1, 2),
-      `LND_COV_RSP_FULL(1, 1),
-      `LND_COV_RSP_FULL(1, 0),
-      `LND_COV_RSP_FULL(0, 3),
-      `LND_COV_RSP_FULL(0, 2),
-      `LND_COV_RSP_FULL(0, 1),
-      `LND_COV_RSP_FULL(0, 0)
-    }),
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),
@@ -190,4 +165,3 @@ bind lnd_llc lnd_llc_cov u_lnd_llc_cov (
     .prefill_full(stash_ctrl_full)
 );
 
-`undef LND_COV_RSP_FULL

@@ -68,9 +68,6 @@ module lnd_llc_cov
     input logic [NumPorts-1:0]      s_axi_bready,
     input logic [NumPorts-1:0][1:0] s_axi_bresp,
 
-    // response queues, one per slice and port
-    input logic [NumSlices-1:0][NumPorts-1:0] rsp_queue_full,
-
     // APB
     input logic                    psel,
     input logic                    penable,
@@ -212,13 +209,6 @@ module lnd_llc_cov
     }
   endgroup
 
-  // Full response queues by port
-  covergroup cg_rsp_full with function sample (int port);
-    cp_port: coverpoint port {
-      bins port0 = {0}; bins port1 = {1}; bins port2 = {2}; bins port3 = {3};
-    }
-  endgroup
-
   // MSHR and eviction-buffer counts of each slice, sampled when they change
   covergroup cg_pools with function sample (int slice, int mshr_used, int evict_used);
     cp_slice: coverpoint slice {
@@ -239,35 +229,33 @@ module lnd_llc_cov
     }
   endgroup
 
-  cg_maint_cmd                                  maint_cmd_cg = new();
-  cg_commit_walk                                commit_walk_cg = new();
-  cg_reclaim                                    reclaim_cg = new();
-  cg_evict_copy                                 evict_copy_cg = new();
-  cg_consume_once                               consume_once_cg = new();
-  cg_stash_write                                stash_write_cg = new();
-  cg_prefill                                    prefill_cg = new();
-  cg_double_bit                                 double_bit_cg = new();
-  cg_error                                      error_cg = new();
-  cg_rsp_full                                   rsp_full_cg = new();
-  cg_pools                                      pools_cg = new();
-  cg_walk_cap                                   walk_cap_cg = new();
+  cg_maint_cmd    maint_cmd_cg = new();
+  cg_commit_walk  commit_walk_cg = new();
+  cg_reclaim      reclaim_cg = new();
+  cg_evict_copy   evict_copy_cg = new();
+  cg_consume_once consume_once_cg = new();
+  cg_stash_write  stash_write_cg = new();
+  cg_prefill      prefill_cg = new();
+  cg_double_bit   double_bit_cg = new();
+  cg_error        error_cg = new();
+  cg_pools        pools_cg = new();
+  cg_walk_cap     walk_cap_cg = new();
 
   // Last eviction-buffer copy read and last port write of each slice
-  line_addr_t                                   copy_line               [NumSlices];
-  port_idx_t                                    copy_port               [NumSlices];
-  longint                                       copy_cycle              [NumSlices];
-  logic                                         copy_seen               [NumSlices];
-  line_addr_t                                   write_line              [NumSlices];
-  port_idx_t                                    write_port              [NumSlices];
-  longint                                       write_cycle             [NumSlices];
-  logic                                         write_seen              [NumSlices];
+  line_addr_t     copy_line               [NumSlices];
+  port_idx_t      copy_port               [NumSlices];
+  longint         copy_cycle              [NumSlices];
+  logic           copy_seen               [NumSlices];
+  line_addr_t     write_line              [NumSlices];
+  port_idx_t      write_port              [NumSlices];
+  longint         write_cycle             [NumSlices];
+  logic           write_seen              [NumSlices];
 
-  int                                           mshr_used_last          [NumSlices];
-  int                                           evict_used_last         [NumSlices];
-  logic           [NumSlices-1:0][NumPorts-1:0] rsp_full_last;
-  err_source_e                                  apb_reason;
-  logic                                         apb_reason_valid;
-  longint                                       cycle;
+  int             mshr_used_last          [NumSlices];
+  int             evict_used_last         [NumSlices];
+  err_source_e    apb_reason;
+  logic           apb_reason_valid;
+  longint         cycle;
 
   // Classify an APB write or read refusal in its setup cycle
   function automatic logic apb_refusal(output err_source_e reason);
@@ -313,7 +301,6 @@ module lnd_llc_cov
       mshr_used_last[slice] = -1;
       evict_used_last[slice] = -1;
     end
-    rsp_full_last = '0;
     apb_reason_valid = 1'b0;
     apb_reason = ErrApbReserved;
     cycle = 0;
@@ -437,15 +424,7 @@ module lnd_llc_cov
           if (m_axi_bresp[slice] == RespSlvErr) error_cg.sample(ErrWbSlverr);
           if (m_axi_bresp[slice] == RespDecErr) error_cg.sample(ErrWbDecerr);
         end
-
-        // Sample the response queues as they fill
-        for (int port = 0; port < NumPorts; port++) begin
-          if (rsp_queue_full[slice][port] && !rsp_full_last[slice][port]) begin
-            rsp_full_cg.sample(port);
-          end
-        end
       end
-      rsp_full_last = rsp_queue_full;
 
       // Sample the error responses at the slave ports
       for (int port = 0; port < NumPorts; port++) begin

@@ -17,3 +17,5 @@ dv/chk/lnd_xbar_rsp_queue_chk.sv
 dv/chk/lnd_part_ctrl_chk.sv
 dv/chk/lnd_top_bind.sv
 dv/xbar/tb_xbar.sv
+dv/cov/lnd_xbar_cov.sv
+dv/cov/lnd_xbar_cov_bind.sv
