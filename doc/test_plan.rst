@@ -240,9 +240,12 @@ returns 0 in Verilator 5.052.
      - ``top_cover_walk_cap``, ``top_maint_traffic``
 
 The tests in this table hit the bins in the Verilator coverage data of the
-16-set top-level tests. The memory model answers errors with SLVERR only, so
-no test reaches the two DECERR bins. No test has filled a response queue. These
-six bins stay missed.
+16-set top-level tests, except the full response queue and the two DECERR
+bins. ``xbar_16`` fills the response queues of every port under the simulator,
+and the crossbar cover module prints its fills per port at the end of the
+test. ``top_spec_errors`` answers a fill and a write-back with DECERR, which
+the covergroup samples under the simulator. The Verilator coverage data of
+these two tests has not been read.
 
 .. list-table::
    :header-rows: 1
