@@ -240,12 +240,10 @@ returns 0 in Verilator 5.052.
      - ``top_cover_walk_cap``, ``top_maint_traffic``
 
 The tests in this table hit the bins in the Verilator coverage data of the
-16-set top-level tests, except the full response queue and the two DECERR
-bins. ``xbar_16`` fills the response queues of every port under the simulator,
-and the crossbar cover module prints its fills per port at the end of the
-test. ``top_spec_errors`` answers a fill and a write-back with DECERR, which
-the covergroup samples under the simulator. The Verilator coverage data of
-these two tests has not been read.
+16-set top-level tests and of ``xbar_16``, except the two DECERR bins.
+``top_spec_errors`` answers a fill and a write-back with DECERR, which the
+covergroup samples under the simulator, but the Verilator coverage data of
+that test has not been read.
 
 .. list-table::
    :header-rows: 1
