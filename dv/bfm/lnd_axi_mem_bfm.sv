@@ -215,7 +215,7 @@ module lnd_axi_mem_bfm
         addr = writes[slot].addr + AddrWidth'(beat * BeatBytes);
         half = 32'(addr[LineOffsetBits-1:$clog2(BeatBytes)]);
         if (line_of(addr) != line) begin
-          if (failed) image.write_failed(Index, line, strb);
+          if (failed) image.write_failed(Index, line, data, strb);
           else image.write_line(line, data, strb);
           line = line_of(addr);
           data = '0;
@@ -224,7 +224,7 @@ module lnd_axi_mem_bfm
         data[half*DataWidth+:DataWidth] = beats[beat].data;
         strb[half*StrbWidth+:StrbWidth] = beats[beat].strb;
       end
-      if (failed) image.write_failed(Index, line, strb);
+      if (failed) image.write_failed(Index, line, data, strb);
       else image.write_line(line, data, strb);
     end
     write_data.delete(writes[slot].order);

@@ -98,10 +98,10 @@ package lnd_ref_model_pkg;
     endfunction
 
     // Write answered with SLVERR: DRAM keeps its old bytes
-    function void write_failed(int inst, line_addr_t line, line_strb_t strb);
+    function void write_failed(int inst, line_addr_t line, line_data_t data, line_strb_t strb);
       failed_write_log.push_back(line);
       failed_write_inst.push_back(inst);
-      foreach (listeners[index]) listeners[index].dram_write_lost(line, strb);
+      foreach (listeners[index]) listeners[index].dram_write_lost(line, data, strb);
     endfunction
 
     function void note_read(line_addr_t line);
@@ -172,9 +172,8 @@ package lnd_ref_model_pkg;
     endfunction
 
     function bit has_value(int index, logic [7:0] value);
-      if (kind == RecLost) return 1'b1;
       if (data[index*8+:8] === value) return 1'b1;
-      if (kind == RecDrop) begin
+      if (kind != RecWrite) begin
         foreach (alt_data[alt]) begin
           if (alt_strb[alt][index] && alt_data[alt][index*8+:8] === value) return 1'b1;
         end
@@ -431,10 +430,24 @@ package lnd_ref_model_pkg;
       obligations = kept;
     endfunction
 
-    // A write-back failed: its bytes are unknown until written again
-    function void dram_write_lost(line_addr_t line, line_strb_t strb);
+    // A write-back failed: until the next write, its bytes read as its data or as DRAM before it
+    function void dram_write_lost(line_addr_t line, line_data_t data, line_strb_t strb);
       lnd_wr_rec rec;
+      lnd_line_hist lh;
+
+      // Settle reads that were forwarded the write-back before it failed
+      resolve_obligations(line, data, strb);
       if (!hist.exists(line)) return;
+
+      // Let open drops read the forwarded data too
+      lh = hist[line];
+      foreach (lh.recs[index]) begin
+        if (lh.recs[index].kind == RecDrop && lh.recs[index].alt_data.size() < 64) begin
+          lh.recs[index].alt_data.push_back(data);
+          lh.recs[index].alt_strb.push_back(strb);
+        end
+      end
+
       rec = new();
       rec.id = next_id++;
       rec.kind = RecLost;
@@ -444,9 +457,12 @@ package lnd_ref_model_pkg;
       rec.done = 1'b1;
       rec.error = 1'b1;
       rec.stream = -1;
+      rec.data = data;
       rec.strb = strb;
       rec.alive = strb;
-      line_hist(line).recs.push_back(rec);
+      rec.alt_data.push_back(image.read_line(line));
+      rec.alt_strb.push_back(strb);
+      lh.recs.push_back(rec);
     endfunction
 
     // Return the DRAM contents of a line as the memory models hold them now
@@ -630,7 +646,14 @@ package lnd_ref_model_pkg;
           RecDrop:
           text = $sformatf("%s drop%0d=%02h(+%0d)", text, rec.id, rec.data[index*8+:8],
                            rec.alt_data.size());
-          default: text = $sformatf("%s lost%0d=any", text, rec.id);
+          default:
+          text = $sformatf(
+              "%s lost%0d=%02h/%02h",
+              text,
+              rec.id,
+              rec.data[index*8+:8],
+              rec.alt_data[0][index*8+:8]
+          );
         endcase
       end
       return text;

@@ -281,6 +281,61 @@ module tb_ref_model;
     model.read_complete(r1, 243);
     model.check_obligations(10_000, 100);
     expect_errors("value after a drop that no write-back brings", base_errors, 1);
+
+    // A forwarded write-back that then fails reads as its data or as DRAM before it
+    line = 34'h2_0300;
+    w1   = model.write_issue(line, byte_line(5, 8'h5A), byte_strb(5), 236);
+    model.write_complete(w1, 237);
+    c1 = model.read_issue(line, 238, 6, 1'b1);
+    void'(model.read_check(c1, byte_strb(5), byte_line(5, 8'h5A), 239));
+    model.read_complete(c1, 239);
+    base_errors = model.errors;
+    r1 = model.read_issue(line, 240);
+    void'(model.read_check(r1, byte_strb(5), byte_line(5, 8'h5A), 241));
+    model.read_complete(r1, 241);
+    dram_image().write_failed(0, line, byte_line(5, 8'h5A), byte_strb(5));
+    model.check_obligations(10_000, 100);
+    expect_errors("failed write-back forwarded after a drop", base_errors, 0);
+    base_errors = model.errors;
+    r1 = model.read_issue(line, 242);
+    void'(model.read_check(r1, byte_strb(5), byte_line(5, 8'h5A), 243));
+    model.read_complete(r1, 243);
+    r1 = model.read_issue(line, 244);
+    void'(model.read_check(r1, byte_strb(5), byte_line(5, dram_pattern_byte(line, 5)), 245));
+    model.read_complete(r1, 245);
+    expect_errors("failed write-back data or DRAM before it", base_errors, 0);
+    base_errors = model.errors;
+    r1 = model.read_issue(line, 246);
+    void'(model.read_check(r1, byte_strb(5), byte_line(5, 8'hEE), 247));
+    model.read_complete(r1, 247);
+    model.check_obligations(10_000, 100);
+    expect_errors("value from neither the failed write-back nor DRAM", base_errors, 1);
+    w1 = model.write_issue(line, byte_line(5, 8'h61), byte_strb(5), 248);
+    model.write_complete(w1, 249);
+    base_errors = model.errors;
+    r1 = model.read_issue(line, 250);
+    void'(model.read_check(r1, byte_strb(5), byte_line(5, 8'h5A), 251));
+    model.read_complete(r1, 251);
+    expect_errors("failed write-back data after the next write", base_errors, 1);
+
+    // A failed write-back without a drop narrows the line the same way
+    line = 34'h2_0340;
+    w1   = model.write_issue(line, byte_line(7, 8'h3C), byte_strb(7), 252);
+    model.write_complete(w1, 253);
+    dram_image().write_failed(0, line, byte_line(7, 8'h3C), byte_strb(7));
+    base_errors = model.errors;
+    r1 = model.read_issue(line, 256);
+    void'(model.read_check(r1, byte_strb(7), byte_line(7, 8'h3C), 257));
+    model.read_complete(r1, 257);
+    r1 = model.read_issue(line, 258);
+    void'(model.read_check(r1, byte_strb(7), byte_line(7, dram_pattern_byte(line, 7)), 259));
+    model.read_complete(r1, 259);
+    expect_errors("failed write-back without a drop", base_errors, 0);
+    base_errors = model.errors;
+    r1 = model.read_issue(line, 260);
+    void'(model.read_check(r1, byte_strb(7), byte_line(7, 8'hEE), 261));
+    model.read_complete(r1, 261);
+    expect_errors("value from neither a failed write-back nor DRAM", base_errors, 1);
     line = 34'h2_0000;
 
     // A failed write is not applied
@@ -554,7 +609,7 @@ module tb_ref_model;
     line_strb_t strb;
     longint unsigned handshake;
     read_done_t done;
-    int unsigned order_ok, writes_before;
+    int unsigned order_ok, writes_before, failed_before;
 
     image = dram_image();
     cfg   = mem_cfg(7);
@@ -626,7 +681,8 @@ module tb_ref_model;
     wait_reads(1);
     done = read_log.pop_front();
     verdict("read error used up", !done.error);
-    expect_data = image.read_line(line + 6);
+    expect_data   = image.read_line(line + 6);
+    failed_before = image.failed_write_log.size();
     axi_write(6'd5, line + 6, ~expect_data, '1);
     wait_b();
     verdict("injected write error", b_log_resp[0] == RespSlvErr);
@@ -634,8 +690,9 @@ module tb_ref_model;
     void'(b_log_resp.pop_front());
     verdict($sformatf(
             "failed write leaves DRAM unchanged and is logged (%0d logged)",
-            image.failed_write_log.size()
-            ), image.read_line(line + 6) == expect_data && image.failed_write_log.size() == 1);
+            image.failed_write_log.size() - failed_before
+            ), image.read_line(line + 6
+            ) == expect_data && image.failed_write_log.size() == failed_before + 1);
 
     // Backpressure and interleaved R beats under load
     cfg.ar_stall_permille = 300;
