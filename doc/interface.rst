@@ -353,7 +353,10 @@ Errors
    * - DRAM write error (BRESP not OKAY) on a write-back
      - The write was already acknowledged to its master. The line address is
        logged, the write-back error status bit is set, and ``irq`` rises if
-       enabled.
+       enabled. Until the next write to a byte of the write-back, a read may
+       return for that byte either the data of the write-back or what DRAM
+       held before it, because reads can be answered from the eviction buffer
+       before the error arrives.
    * - A read beat any of whose line data cannot be read
      - ``rresp`` SLVERR on that beat. The B of a write burst is SLVERR if any
        of its lines was answered with an error.
