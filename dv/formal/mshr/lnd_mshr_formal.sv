@@ -340,6 +340,8 @@ module lnd_mshr_formal
       .hit_s1(hit_s1),
       .mshr_hit_s1(mshr_match_s1.hit),
       .mshr_idx_s1(mshr_match_s1.idx),
+      .mshr_installed_s1(mshr_match_s1.installed),
+      .mshr_read_ports_s1(mshr_match_s1.read_ports),
       .evict_full_s1(evict_full_s1),
       .evict_partial_s1(evict_partial_s1),
       .victim_found_s1(victim_found_s1),
@@ -562,6 +564,33 @@ module lnd_mshr_formal
   logic merge_op;
   logic alloc_line_live;
   logic victim_held;
+  logic line_live_s2;
+  logic line_installed_s2;
+  logic line_reader_s2;
+  mshr_idx_t line_mshr_s2;
+
+  // Find the live MSHR of the S2 slot's line, whether its fill is installed, and whether it
+  // holds a read target of the slot's port
+  always_comb begin
+    line_live_s2 = 1'b0;
+    line_installed_s2 = 1'b0;
+    line_reader_s2 = 1'b0;
+    line_mshr_s2 = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (u_mshr.entry_valid[i] && (u_mshr.entry_line_addr[i] == slot_s2_q.hdr.line_addr)) begin
+        line_live_s2 = 1'b1;
+        line_mshr_s2 = mshr_idx_t'(i);
+        line_installed_s2 = (entry_phase[i] == MshrReplay) && u_mshr.entry_allocating[i] &&
+            !u_mshr.entry_fill_err[i];
+        for (int slot = 0; slot < MaxTargets; slot++) begin
+          if (entry_in_list[i][slot] && !entry_targets[i][slot].write &&
+              !entry_targets[i][slot].prefill && (entry_targets[i][slot].port == slot_s2_q.port)) begin
+            line_reader_s2 = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     duplicate_line = 1'b0;
@@ -607,6 +636,17 @@ module lnd_mshr_formal
 
       // A lookup of a line with a live MSHR never allocates a second one
       mshr_alloc_fresh : assert (!(alloc_op && (u_mshr.entry_busy[op_s2.idx] || alloc_line_live)));
+
+      // A port slot of a line with a live MSHR merges into it, is rejected, or hits the line
+      // that MSHR installed when its port has no read target there
+      mshr_lookup_live :
+      assert (!(is_port_s2_q && line_live_s2 && accept_s2 &&
+          !(merge_op && (op_s2.idx == line_mshr_s2)) &&
+          !(hit_served_s2 && line_installed_s2 && !line_reader_s2)));
+
+      // A port slot served as a hit never has a read target of its port waiting in an MSHR of
+      // its line
+      mshr_hit_no_reader : assert (!(hit_served_s2 && line_reader_s2));
 
       // A merge goes to the open MSHR of its own line, before its install slot
       mshr_merge_open :
