@@ -6,41 +6,46 @@ module lnd_slice_chk
 #(
     parameter int SetsPerSlice = 1024
 ) (
-    input logic                                                            clk,
-    input logic                                                            rst_n,
+    input logic clk,
+    input logic rst_n,
     // MSHRs
-    input logic       [       NumMshrs-1:0]                                mshr_valid,
-    input logic       [       NumMshrs-1:0]                                mshr_allocating,
-    input line_addr_t [       NumMshrs-1:0]                                mshr_line_addr,
-    input way_idx_t   [       NumMshrs-1:0]                                mshr_way,
-    input logic                                                            mshr_op_valid,
-    input mshr_op_t                                                        mshr_op,
+    input logic [NumMshrs-1:0] mshr_valid,
+    input logic [NumMshrs-1:0] mshr_allocating,
+    input line_addr_t [NumMshrs-1:0] mshr_line_addr,
+    input way_idx_t [NumMshrs-1:0] mshr_way,
+    input logic mshr_op_valid,
+    input mshr_op_t mshr_op,
+    input logic [NumPorts-1:0] mshr_read_ports[NumMshrs],
+    // port slot served as a hit at S2
+    input logic hit_served_s2,
+    input port_idx_t hit_port_s2,
+    input line_addr_t hit_line_s2,
     // eviction buffer
-    input logic       [       NumEvict-1:0]                                evict_live,
-    input logic       [EvictCountWidth-1:0]                                evict_free_count,
-    input logic       [       NumEvict-1:0]                                evict_b_done,
-    input logic       [       NumEvict-1:0][LineAddrWidth-1:SliceIdxWidth] evict_key,
+    input logic [NumEvict-1:0] evict_live,
+    input logic [EvictCountWidth-1:0] evict_free_count,
+    input logic [NumEvict-1:0] evict_b_done,
+    input logic [NumEvict-1:0][LineAddrWidth-1:SliceIdxWidth] evict_key,
     // prefill queue
-    input logic                                                            pf_pop,
-    input logic       [                1:0]                                pf_count,
-    input logic                                                            pf_done_valid,
+    input logic pf_pop,
+    input logic [1:0] pf_count,
+    input logic pf_done_valid,
     // crossbar
-    input logic       [       NumPorts-1:0]                                req_valid,
-    input logic       [       NumPorts-1:0]                                req_issue,
+    input logic [NumPorts-1:0] req_valid,
+    input logic [NumPorts-1:0] req_issue,
     // AXI4 master
-    input logic                                                            m_axi_awvalid,
-    input logic                                                            m_axi_awready,
-    input logic       [     MemIdWidth-1:0]                                m_axi_awid,
-    input logic       [      AddrWidth-1:0]                                m_axi_awaddr,
-    input logic                                                            m_axi_wvalid,
-    input logic                                                            m_axi_wready,
-    input logic       [      DataWidth-1:0]                                m_axi_wdata,
-    input logic       [      StrbWidth-1:0]                                m_axi_wstrb,
-    input logic                                                            m_axi_wlast,
-    input logic                                                            m_axi_arvalid,
-    input logic                                                            m_axi_arready,
-    input logic       [     MemIdWidth-1:0]                                m_axi_arid,
-    input logic       [      AddrWidth-1:0]                                m_axi_araddr
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [MemIdWidth-1:0] m_axi_awid,
+    input logic [AddrWidth-1:0] m_axi_awaddr,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic [DataWidth-1:0] m_axi_wdata,
+    input logic [StrbWidth-1:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [MemIdWidth-1:0] m_axi_arid,
+    input logic [AddrWidth-1:0] m_axi_araddr
 );
 
   localparam int SetBits = $clog2(SetsPerSlice);
@@ -48,6 +53,7 @@ module lnd_slice_chk
   logic shared_way;
   logic victim_held;
   logic write_back_open;
+  logic hit_reader;
 
   // Two allocating MSHRs holding one way of one set
   always_comb begin
@@ -89,6 +95,21 @@ module lnd_slice_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (mshr_op_valid && (mshr_op.op == MshrOpAlloc) && mshr_op.allocating) |-> !victim_held)
   else $error("lnd_slice: victim way still held by a live MSHR");
+
+  // Read target of the hit's port in a live MSHR of its line
+  always_comb begin
+    hit_reader = 1'b0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (mshr_valid[i] && (mshr_line_addr[i] == hit_line_s2) &&
+          mshr_read_ports[i][hit_port_s2]) begin
+        hit_reader = 1'b1;
+      end
+    end
+  end
+
+  // A port whose read waits in an MSHR of the line never hits it, or its reads could go backwards
+  assert property (@(posedge clk) disable iff (!rst_n) hit_served_s2 |-> !hit_reader)
+  else $error("lnd_slice: hit on a line where the same port has a read target in its MSHR");
 
   // Live eviction entries of the line a fill reads whose write-back has no B yet
   always_comb begin
