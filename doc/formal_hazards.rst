@@ -36,7 +36,10 @@ reserved and RRPV of each way), read at S1 and written at S2. The restated
 lines follow ``lnd_tag_pipe.sv`` and ``lnd_tag_pipe_issue.sv`` as they stand
 after the install took over the write acknowledgements: an install slot is
 planned as ``MshrOpInstallAck`` only when the head target is a prefill, and an
-acknowledgement is taken unless S6 acknowledges on its port in that cycle.
+acknowledgement is taken unless S6 acknowledges on its port in that cycle. The
+S1 lookup hands the decision the installed flag of the matching MSHR and the
+ports that have a read target in it, so that a port without one hits a line
+whose MSHR is replaying.
 
 .. list-table::
    :header-rows: 1
@@ -49,8 +52,15 @@ acknowledgement is taken unless S6 acknowledges on its port in that cycle.
        live in this sense (see below).
    * - ``mshr_alloc_fresh``
      - An allocation goes to an MSHR in the Free phase, for a line that no
-       live MSHR holds, so a lookup of a line with a live MSHR merges or is
-       rejected.
+       live MSHR holds.
+   * - ``mshr_lookup_live``
+     - A port slot of a line with a live MSHR merges into that MSHR, is
+       rejected, or hits the line. It hits only when the MSHR has installed
+       its line and is replaying (allocating, fill without error) and the
+       slot's port has no read target in it.
+   * - ``mshr_hit_no_reader``
+     - A port slot served as a hit never has a read target of its own port
+       in a live MSHR of its line.
    * - ``mshr_merge_open``
      - A merge goes to an open MSHR of its own line, and never after the
        cycle in which that MSHR's install slot was taken (review finding 2).
@@ -91,6 +101,12 @@ new allocation never takes it, because ``mshr_alloc_fresh`` and the free count
 use the Free phase, not the lookup flag. ``mshr_one_per_line``,
 ``mshr_alloc_fresh``, ``mshr_victim_guard`` and the one-MSHR-per-way invariant
 are therefore stated over the MSHRs that take part in lookups.
+
+The two lookup rules are checked at S2 against the target lists themselves,
+not against the read-target ports that the MSHRs report, so a fault in that
+report or in its use at S1 is seen. Because the tag hit is a free input of
+the harness, the proof also covers a replaying MSHR whose line a consume-once
+read has dropped. Such a lookup misses in the tags and is rejected.
 
 The ``prove`` task is k-induction over 14 cycles with smtbmc. The ``bmc``
 task checks the same assertions from reset over the same 14 cycles with ABC's
@@ -198,8 +214,9 @@ pipeline's rules.
        only for one not handed over, and no update of an MSHR in the Ack
        phase
    * - ``lnd_slice_chk``
-     - no victim way held by a live allocating MSHR, and no DRAM read of a
-       line that has a live eviction entry without its B
+     - no victim way held by a live allocating MSHR, no hit served to a port
+       that has a read target in a live MSHR of the line, and no DRAM read of
+       a line that has a live eviction entry without its B
    * - ``lnd_evict_chk``
      - a copy reads a live full entry that has its data and returns that
        data, no retirement of a pinned entry or one with a copy pending, and
@@ -208,14 +225,13 @@ pipeline's rules.
 Run times and results
 ---------------------
 
-The times below were measured with ``/usr/bin/time`` around ``sby`` on the
-shared build machine, whose load average stood between 20 and 60 on 8 cores
-during these runs, so the wall times are several times longer than on an
-idle machine. The eviction buffer tasks ran two at a time (``sby -j 2``), and
-sby then reports no processor time per task, so the four tasks are given
-together, and so are the two MSHR tasks. Together the proofs took 400 s of
-processor time, which on 2 free cores should come to about 4 minutes, but
-this was not measured on an idle machine.
+The times below were measured with ``/usr/bin/time`` around ``sby`` for the
+MSHR tasks and around ``python3 dv/formal/run.py --only '^evict/' -j 2`` for
+the eviction buffer, on the shared build machine, whose load average stood
+between 22 and 53 on 8 cores during these runs, so the wall times are several
+times longer than on an idle machine. Each eviction buffer task ran in its own
+``sby`` call, two at a time, and its processor time is the one sby reports for
+it.
 
 .. list-table::
    :header-rows: 1
@@ -225,17 +241,30 @@ this was not measured on an idle machine.
      - Engine
      - Result
      - Time (wall, processor)
-   * - ``mshr.sby``, ``prove`` and ``bmc``
-     - smtbmc yices, abc bmc3
-     - ``prove`` proved by k-induction, base case and step of 14 cycles;
-       ``bmc`` found no failure in 14 cycles
-     - 549 s, 267 s (``bmc`` alone, run before the last invariant was
-       added: 80 s, 17 s)
-   * - ``evict.sby``, all four tasks
+   * - ``mshr.sby``, ``prove``
+     - smtbmc yices
+     - proved by k-induction, base case and step of 14 cycles
+     - 1176 s, 302 s
+   * - ``mshr.sby``, ``bmc``
+     - abc bmc3
+     - no failure in 14 cycles
+     - 46 s, 22 s
+   * - ``evict.sby``, ``read``
      - abc pdr
-     - ``read``, ``copy``, ``order`` and ``retire`` proved
-     - 522 s, 133 s (wall time to the end of ``copy`` 344 s, ``retire``
-       356 s, ``order`` 450 s and ``read`` 518 s)
+     - proved
+     - 106 s, 50 s
+   * - ``evict.sby``, ``copy``
+     - abc pdr
+     - proved
+     - 91 s, 41 s
+   * - ``evict.sby``, ``order``
+     - abc pdr
+     - proved
+     - 31 s, 16 s
+   * - ``evict.sby``, ``retire``
+     - abc pdr
+     - proved
+     - 20 s, 9 s
 
 Planted faults
 --------------
@@ -246,7 +275,7 @@ Each proof was run on a copy of the RTL with one line changed, by
 file, old line, new line and proof). A fault counts as caught only when the
 proof fails with a counterexample. A proof that ends undecided on a faulty
 copy is recorded as not caught. The MSHR faults run the ``bmc`` task, and
-the eviction buffer faults the task named in the table. All 12 faults were
+the eviction buffer faults the task named in the table. All 14 faults were
 caught.
 
 .. list-table::
@@ -261,7 +290,7 @@ caught.
      - ``lnd_tag_pipe_decide``: a port slot that hits an MSHR is planned as an
        allocation
      - ``mshr``
-     - caught, ``mshr_alloc_fresh``
+     - caught, ``mshr_alloc_fresh`` and ``mshr_lookup_live``
    * - M2
      - ``lnd_mshr_entry``: an MSHR stays open for merges in its install and
        replay phases
@@ -298,6 +327,16 @@ caught.
      - ``mshr``
      - caught, ``free_count_step`` and no queued acknowledgement in a free
        MSHR (an earlier run of the same fault also failed ``mshr_ack_kept``)
+   * - M9
+     - ``lnd_tag_pipe_decide``: a port slot hits a replaying MSHR's line
+       whether or not its port has a read target there
+     - ``mshr``
+     - caught, ``mshr_hit_no_reader`` and ``mshr_lookup_live``
+   * - M10
+     - ``lnd_mshr_entry``: an MSHR whose fill failed reports its line as
+       installed
+     - ``mshr``
+     - caught, ``mshr_lookup_live``
    * - E1
      - ``lnd_evict``: a B may go to an entry that waits for an older B of its
        ID
@@ -318,9 +357,13 @@ caught.
      - caught, ``evict_retire_copy``
 
 Every fault was run against the harness and proof depth given above, after
-the merge with the install acknowledgements. Each line that faults M1 to M5
-and E1 to E4 change is still in the RTL, so none was moved. Faults M6 to
-M8 were added for the acknowledge queue. An MSHR kept open in its install phase
+the change that lets a port without a read target hit a replaying MSHR's line.
+Each line that faults M1 to M8 and E1 to E4 change is still in the RTL, so
+none was moved. Faults M9 and M10 were added for that change. The ``bmc`` task
+took 43 s to 86 s of wall time on each faulty copy, and each eviction buffer
+task 20 s to 63 s. Fault M9 was also run in the simulator on a copy of the
+RTL with ``slice_replay_other``, where the slice checker reported the hit of
+port 2 on the line of its own waiting read, as did the test. An MSHR kept open in its install phase
 alone was tried first and is not a fault the design can show: the install slot
 holds S0 in the cycle it is taken, so the next merge candidate reaches S2 only
 after the install's own S2, when the MSHR is in its replay phase and the S2
