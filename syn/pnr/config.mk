@@ -12,8 +12,13 @@ export CORNER = WC
 export CORNERS = WC BC
 export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib) \
   $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib))
-export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef) \
-  $(wildcard $(PLATFORM_DIR)/lef/fakeregfile_*.lef))
+
+# Abstracts of the RAM macros with their M4 supply rails ending 72 nm short of the pins.
+# Several of the platform's abstracts end them 24 nm from the pins, which no way into a pin
+# can clear. They are written once for each make call, on first use.
+export MACRO_LEF_DIR ?= $(WORK_HOME)/macro_lef
+export ADDITIONAL_LEFS = $(eval ADDITIONAL_LEFS := $(shell python3 \
+  $(dir $(DESIGN_CONFIG))macro_abstracts.py $(PLATFORM_DIR)/lef $(MACRO_LEF_DIR)))$(ADDITIONAL_LEFS)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
