@@ -182,12 +182,18 @@ def main():
     branch_hit = sum(r[3] for r in rows)
     branch_total = sum(r[4] for r in rows)
     print(f"{'block':24} {figure(line_hit, line_total)} {figure(branch_hit, branch_total)}")
-    # A module without a single point was never built into a coverage model
+    # A module without a single point was never built into a coverage model, unless it holds
+    # only instances and continuous assignments, on which Verilator places no point
     for source in sorted(shipped):
         if source in line_state or source in branches:
             continue
-        if re.search(r"^\s*module\s", (ROOT / source).read_text(), re.M):
+        text = (ROOT / source).read_text()
+        if not re.search(r"^\s*module\s", text, re.M):
+            continue
+        if re.search(r"\b(always|always_ff|always_comb|initial|function|task)\b", text):
             problems.append(f"no point in module file {source}")
+        else:
+            print(f"coverage: {source} holds only instances and assignments, so it has no point")
 
     if args.missed:
         Path(args.missed).write_text("".join(m + "\n" for m in missed))
