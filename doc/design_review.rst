@@ -403,13 +403,12 @@ was present before these plans and is exposed by one of their cases.
        can land in a tracker that now belongs to a later burst, whose B then
        leaves before its line is ordered.
      - high
-     - A read replay waits until the acknowledge queue of its MSHR is empty,
-       so a re-arm never finds a queued ack, and a write target leaves the
-       target list when its ack leaves.
-     - ``slice_rearm_acks``, with the ack queued and sent at the re-arm and
-       a failing new fill. The design hands over at an install only the write
+     - None needed. The design hands over at an install only the write
        targets whose ack is neither queued nor sent, and a re-arm empties the
-       line buffer, so no change was needed
+       line buffer, so no write is acknowledged twice and no dropped byte
+       comes back.
+     - ``slice_rearm_acks``, with the ack queued and sent at the re-arm and
+       a failing new fill
    * - 29
      - Port 2 reads X and misses, port 0 writes X and merges, and port 2
        then holds RREADY low until its response queues fill. The install
