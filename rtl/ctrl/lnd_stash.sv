@@ -57,6 +57,8 @@ module lnd_stash
   logic        [ NumSlices-1:0] loaded_q;
   group_t      [ NumSlices-1:0] group_q;
   open_count_t [ NumSlices-1:0] open_q;
+  range_t      [ NumSlices-1:0] held_range_q;
+  range_t      [ NumSlices-1:0] slot_range;
   range_t      [ NumSlices-1:0] cursor_range;
   wide_line_t  [ NumSlices-1:0] cursor_line;
   way_mask_t   [ NumSlices-1:0] cursor_mask;
@@ -107,10 +109,12 @@ module lnd_stash
     end
   end
 
-  // Find the line each cursor stands on
+  // Find the line each cursor stands on. A loaded cursor compares against its own copy of the
+  // range, so that the slot select stays off the path from the compare to the cursor step.
   always_comb begin
     for (int s = 0; s < NumSlices; s++) begin
-      cursor_range[s] = range_q[desc_ptr_q[s][SlotIdxWidth-1:0]];
+      slot_range[s] = range_q[desc_ptr_q[s][SlotIdxWidth-1:0]];
+      cursor_range[s] = held_range_q[s];
       cursor_line[s] = line_in_group(group_q[s], slice_idx_t'(s));
       cursor_mask[s] = ctrl_stash_masks[cursor_range[s].part];
       has_desc[s] = (desc_ptr_q[s] != tail_q);
@@ -151,14 +155,16 @@ module lnd_stash
   // finished, because a finish does not say which descriptor it belongs to.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_ptr_q <= '0;
-      loaded_q   <= '0;
-      group_q    <= '0;
+      desc_ptr_q   <= '0;
+      loaded_q     <= '0;
+      group_q      <= '0;
+      held_range_q <= '0;
     end else begin
       for (int s = 0; s < NumSlices; s++) begin
         if (!loaded_q[s] && has_desc[s]) begin
-          loaded_q[s] <= 1'b1;
-          group_q[s]  <= {1'b0, cursor_range[s].first[LineAddrWidth-1:SliceIdxWidth]};
+          loaded_q[s]     <= 1'b1;
+          group_q[s]      <= {1'b0, slot_range[s].first[LineAddrWidth-1:SliceIdxWidth]};
+          held_range_q[s] <= slot_range[s];
         end else if (loaded_q[s] && (below[s] || take[s])) begin
           group_q[s] <= group_q[s] + 1'b1;
         end else if (drained[s]) begin
