@@ -7,6 +7,7 @@ once and can instrument it for coverage. Ends with the summary line.
 """
 
 import argparse
+import collections
 import concurrent.futures
 import hashlib
 import os
@@ -21,6 +22,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 PASS_LINE = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
+LOG_HEAD = 64 << 20
+LOG_TAIL = 4 << 20
 
 # Models whose build alone outlasts every unit model together
 LARGE_TOPS = ("tb_top", "tb_slice", "tb_bfm_loop")
@@ -67,15 +70,49 @@ def build_key(test):
     return test["top"] + "_" + hashlib.sha1(text.encode()).hexdigest()[:10]
 
 
+def copy_output(pipe, handle):
+    """Copy a run's output into its log, keeping its start and its end only, because a faulty
+    design can make a test print error messages until its watchdog, gigabytes of them."""
+    kept = 0
+    tail = collections.deque()
+    tail_size = 0
+    dropped = 0
+    for chunk in iter(lambda: pipe.read(1 << 16), b""):
+        if kept < LOG_HEAD:
+            handle.write(chunk)
+            kept += len(chunk)
+            continue
+        tail.append(chunk)
+        tail_size += len(chunk)
+        while tail_size - len(tail[0]) >= LOG_TAIL:
+            tail_size -= len(tail[0])
+            dropped += len(tail.popleft())
+    if dropped:
+        handle.write(f"\n[regress: {dropped} bytes of output left out here]\n".encode())
+    for chunk in tail:
+        handle.write(chunk)
+
+
+def log_end(path):
+    """The last part of a log, which holds its summary line."""
+    with open(path, "rb") as handle:
+        handle.seek(0, os.SEEK_END)
+        handle.seek(max(0, handle.tell() - LOG_TAIL))
+        return handle.read().decode(errors="replace")
+
+
 def run(cmd, log, timeout, cwd=ROOT):
     """Run a command into its log; return the exit code, wall seconds and CPU seconds."""
     start = time.time()
-    with open(log, "w") as handle:
-        handle.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
+    with open(log, "wb") as handle:
+        handle.write(("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n").encode())
         handle.flush()
         proc = subprocess.Popen(
-            cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True
+            cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+            start_new_session=True,
         )
+        copier = threading.Thread(target=copy_output, args=(proc.stdout, handle))
+        copier.start()
         expired = threading.Event()
 
         # End the whole group, because a build's compilers outlive the wrapper they run under
@@ -89,6 +126,8 @@ def run(cmd, log, timeout, cwd=ROOT):
         _, status, usage = os.wait4(proc.pid, 0)
         timer.cancel()
         proc.returncode = os.waitstatus_to_exitcode(status)
+        copier.join()
+        proc.stdout.close()
     code = "timeout" if expired.is_set() else proc.returncode
     return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
@@ -162,7 +201,7 @@ def run_test(test, out_dir, build_dir, sim_cmd, coverage=False):
         cmd += [f"+seed={seed}"] + test["plusargs"]
     code, secs, cpu = run(cmd, log, int(os.environ.get("TEST_TIMEOUT", "1800")))
     times = (secs, cpu)
-    text = log.read_text(errors="replace")
+    text = log_end(log)
     counts = PASS_LINE.findall(text)
     if code == "timeout":
         return test, "fail", times, "wall-clock time-out"

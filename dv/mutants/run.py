@@ -51,7 +51,7 @@ def run_one(row, out):
     if problem:
         return row, "not applied", problem
     env = dict(os.environ)
-    env["TEST_TIMEOUT"] = os.environ.get("MUTANT_TIMEOUT", "600")
+    env["TEST_TIMEOUT"] = os.environ.get("MUTANT_TIMEOUT", "1800")
     proc = subprocess.run(
         [sys.executable, str(copy / "dv" / "regress.py"), "--list",
          str(ROOT / "dv" / "tests.list"), "--only", "^" + re.escape(row["test"]) + "$",
