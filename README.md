@@ -81,7 +81,33 @@ by default).
 The tools each step uses, and their versions, are listed in
 `tools/README.rst`.
 
-@@CITIME@@
+`.ci/run` was timed on a clean clone with an empty HOME on this 8-core
+machine, once on 6 of its cores (`taskset -c 2-7`, `JOBS=6`) and once on the
+other two (`taskset -c 0,1`, `JOBS=2`, lint, test, elab and mutants only),
+both at the same time and beside a synthesis run, so the figures are upper
+bounds. The 2-core run was taken a few commits earlier, before the
+reference-model and mutant-table fixes that its two failures called for.
+
+| Step | 6 cores, wall min | 6 cores, CPU min | 2 cores, wall min |
+|---|---|---|---|
+| `make lint` | 2.3 | 2.3 | 7.4 |
+| `make test` | 18.2 | 93.6 | 32.1 |
+| `make elab` | 0.0 | 0.0 | 0.1 |
+| `make coverage` | 28.2 | 149.0 | not run |
+| `make formal` | 3.0 | 6.1 | not run |
+| `make mutants` | 8.7 | 46.7 | 18.4 |
+| lint, test, elab and mutants | 29.2 | 142.6 | 58.0 |
+| all steps | 60.4 | 297.7 | not run |
+
+Most of the coverage step is the Verilator build of the top-level testbench
+(24 minutes) and of the slice testbench (15 minutes). From its CPU time, the
+coverage step would take about 75 minutes on two cores, and the whole run
+about 140.
+
+In the 6-core run mutant m29 ended as an error, not a kill. Its test printed
+15 GB of error messages before the watchdog ended it, and the runner ran out
+of memory reading that log. The runner now keeps only the start and the end
+of a test's output, and m29 run again alone on this commit was killed.
 
 ## Measured results
 
@@ -100,10 +126,117 @@ parentheses) or by `make synth`, on the RTL of this commit.
 | Prefill lines per cycle, memory latency 60 to 200 cycles | reported | 0.205 (0.415 at 60 cycles, 0.147 at 200) (`top_prefill_rate`) | `make test` |
 | Lines per cycle of ports 1 to 3 with random misses while port 0 holds RREADY low | reported | 0.686, against 0.695 without the hold (`top_rready_hold`) | `make test` |
 | Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 59.3%, 67.2%, 138.0% and 135.6% of the mean, worst address wait 510 cycles (`top_fairness`) | `make test` |
-@@SYNTHROWS@@
+| Worst setup slack of one slice at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | +16.4 ps | `make synth SYNTH_TOP=lnd_slice` |
+| Worst setup slack of one port, same conditions | at least 0 | +236 ps | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
+| Worst setup slack of the crossbar, same conditions | at least 0 | +548 ps, 239,045 cells and 65,228 flops (322,425 and 85,964 before its write data was read from the slots) | `make synth SYNTH_TOP=lnd_xbar SYNTH_PARAMS=` |
+| Worst setup slack of the whole block at 1024 sets, same conditions | at least 0 | -129.9 ps on the latest run, in the eviction buffer's same-line order chain, and -98.3 ps on the run before. Best +97.3 ps, before the MSHR changes. By the layout estimate -0.1 ps. See `syn/README.rst` | `make synth` |
 
-@@VERIF@@
+## Verification results
+
+`make coverage` measured 99.4% of the lines (1,305 of 1,313) and 99.9% of the
+branches (825 of 826) of the shipped RTL, with 44 points excluded by four
+exclusions, and every one of the 67 cover points of the test plan was hit.
+Verilator counts lines in procedural code only, so continuous assignments are
+not in the line figure.
+
+`make formal` proved the properties below (`doc/formal.rst`). Each proof
+failed on its planted fault in `make formal-faults` or in the MSHR and
+eviction fault tables.
+
+| Proof | Kind | Time |
+|---|---|---|
+| Epoch commit: masks change together, from the armed shadow set, on a commit only; every request carries the mask of its address handshake | unbounded (PDR) | 44 s |
+| MSHR hazards: one MSHR per line, no second allocation, no merge after the install slot, victim guard, every merged write acknowledged once, only ports without a read target hit a replaying line | k-induction, depth 14, and BMC | 150 s and 13 s |
+| Eviction buffer: no DRAM read before B, forwarded data, same-line AW order, no retirement during a copy | unbounded (PDR), four tasks | 12 to 45 s |
+| Crossbar input queue: every request delivered once, in order, whole, through issue, commit and rewind | bounded, depth 11 | 10 s |
+| Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 19 s |
+| Walk slot granted within 9 cycles; port request issued within 11 cycles with no other source in its bank | k-induction, depth 16 | 3 s and 8 s |
+
+`make mutants` killed 35 of its 37 rows. m18 survives and was proved
+equivalent, and m35 is waived. `make test` ran 106 tests without a failure, and `make coverage`
+ran 94 under Verilator without a failure.
+
+The protocol models (`make model`) explore 1,112,175 states (message
+model), 5,402,803 states (pipeline model) and 3,868,617 and 3,978,229 states
+(walk model, by partition and by range) without error. Each of the 21
+copies with one rule left out found its counterexample before the rule that
+holds off only the ports with a read waiting in a replaying MSHR. With that
+rule, the two copies without the replay block were run again and find
+theirs, and the others were not run again.
 
 ## Known issues
 
-@@KNOWN@@
+Not finished:
+
+- `make pnr` passes for partition control with its engines and for the port,
+  each proved equal to its RTL. The slice at 16 sets routes without a DRC
+  violation and meets setup at both corners, but misses hold at BC by 2.5 ps
+  on 15 endpoints into an eviction-buffer RAM's data pins. The crossbar has
+  not been laid out. `make pnr` has not run end to end, only unit by unit.
+  The block is therefore not released.
+- The layout reads copies of the PDK's RAM abstracts whose supply rails end
+  96 nm short of the macro edge (`syn/pnr/macro_abstracts.py`), because the
+  stock abstracts put the M4 rails 24 nm from the signal pins, closer than
+  the M4 spacing rule, and every route to those pins is a DRC violation.
+- The whole block misses 2.604 ns with ideal clocks: -129.9 ps on the
+  latest `make synth`, in the eviction buffer's same-line order chain, which
+  met the clock by 6.6 ps on the run before. That run missed by 98.3 ps in the
+  prefill cursors, which now keep their own copy of the range. The best run
+  gave +97.3 ps, before the MSHR changes, and runs of an unchanged unit
+  differ by about 100 ps. By the layout estimate the latest run misses by
+  0.1 ps on the APB read data.
+- On two cores, `.ci/run` was timed for lint, test, elab and mutants only
+  (58 minutes). From their CPU time, coverage and formal would bring the whole
+  run to about 140 minutes on two cores, past CI's 120-minute limit. The
+  coverage builds of the top-level and slice testbenches must get lighter
+  (instrumenting only `rtl/`, fewer parameter sets) before CI runs on a
+  2-core machine.
+
+Weaknesses found and left open:
+
+- A port request can wait without bound under same-set contention: a port
+  that writes one set every other cycle, with another port sending to other
+  sets in between, keeps a third port's request to that set from issuing.
+  The counterexample is kept as `dv/formal/slot/contended.sby` and runs as an
+  expected failure. `top_fairness` measures the shares under miss traffic.
+- The input queue proof (depth 11) and the reorder buffer proof (depth 9)
+  are bounded, and the port progress bound of 11 cycles holds only with no
+  other source in the request's bank (`doc/formal.rst`).
+- A read waiting to replay in an MSHR waits for the MSHR's older write
+  acknowledgements, at worst about 224 cycles when every MSHR of the slice
+  installs with seven merged writes. No test measures it.
+- Failed fills still answer their write targets in replay slots.
+- A prefill descriptor's lines in one slice start only after that slice has
+  finished every line of the previous descriptor, so short descriptors run
+  at about 0.18 lines per cycle against 0.24 for long ones.
+- A port that streams reads into a slice while its own read waits to replay
+  holds back its reads only while its response credit is short, so the
+  replay wins the slot by its priority.
+- A full-line write without the stash bit still reads DRAM on a miss.
+- A poisoned granule that takes one more bit flip is a triple error for the
+  code, and for 16 of the 72 bit positions it reads as corrected with wrong
+  data.
+- The reference model gives up on a read whose search needs more than
+  200,000 steps or 32 alternative choices, and reports it as a failure.
+- The `top_rready_hold` ratio with and without the hold varies by about 6%
+  from seed to seed at 500 bursts per port.
+- The Murphi models leave out the data-array stages S3 to S6, interleaved
+  sets, masks wider than one way, errors, commits, prefill and fairness, and
+  the walk model has one set and at most two requests (see
+  `doc/protocol_model.rst`). With the per-port replay rule, the pipeline and
+  message models took 366 s and 1,596 s on a machine shared with other work,
+  over their five-minute budget. They took 172 s and 143 s before the rule on
+  a quieter machine, and their state counts grew by less than 4%.
+- Verilator places line points only in procedural code and case items and
+  branch points only on `if` and `?:`, so the line figure of `make coverage`
+  leaves out continuous assignments.
+- The response queues of the crossbar cannot fill at the top level, because a
+  slice takes the credits of a line when it issues it and the port's arbiter
+  pops a busy queue within four cycles. Their full-queue cover point is taken
+  in the crossbar testbench (`xbar_16`).
+- Mutant m18 survives its test. It was proved equivalent with eqy
+  (`dv/mutants/equiv/m18`), a proof that takes about 40 minutes and is not
+  part of `make mutants`. The proof has not been run again since the reorder
+  buffer's entry count became a parameter.
+- Mutant m35 survives its test and is waived: it changes only a reset value
+  that every walk start overwrites, which eqy cannot show equal.
