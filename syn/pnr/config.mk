@@ -30,6 +30,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Repair hold to 20 ps above zero, because the final extraction of a slice
+# left 15 endpoints 2.5 ps short at BC when repair stopped at zero
+export HOLD_SLACK_MARGIN ?= 20
+
 # Time reset recovery and removal from the clock tree on
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
 
