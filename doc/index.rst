@@ -14,6 +14,7 @@ describe each unit for the engineers who change it.
 
    interface
    registers
+   integration
 
 .. toctree::
    :maxdepth: 1
