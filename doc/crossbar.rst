@@ -7,6 +7,27 @@ at the slice side, response beats from each slice back to each port, and
 write acknowledges on a separate narrow link. Each direction is registered
 once.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Count
+     - Contents
+   * - ``lnd_xbar``
+     - 1
+     - Instances, the response arbiter of each port (``lnd_arb_rr`` over the
+       four slices) and the registers of the response and write-ack links
+   * - ``lnd_xbar_req_link``
+     - 4, one for each port
+     - Ready for each slice, entry and data-slot reservations, the link
+       register and the copy of the last pushed header
+   * - ``lnd_xbar_in_queue``
+     - 16, one for each slice and port
+     - Input queue with its header RAM and write data slots
+   * - ``lnd_xbar_rsp_queue``
+     - 16, one for each slice and port
+     - Response queue with its beat RAM and credit return
+
 Request links
 -------------
 
@@ -170,3 +191,40 @@ queues come out of reset empty with every credit at the slice. The request
 link's ready is high in reset, because it only reflects free entries and data
 slots. This is safe because the
 ports are reset with the crossbar and offer no flit while in reset.
+
+Checkers and tests
+------------------
+
+The checkers are bound by ``dv/chk/lnd_top_bind.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Asserts
+   * - ``lnd_xbar_chk``
+     - Flit format (a read is one flit, a write's second flit follows its
+       first), ready falling only after the link reserved the last entry or
+       data slot that the flit needs, reads never waiting for data slots,
+       write acks passing through one register unchanged, and a response
+       link that carries no beat a slice did not send and never idles while
+       beats for its port wait
+   * - ``lnd_xbar_in_queue_chk``
+     - Pointer order and range, no overflow, reservations covering every held
+       entry and the flit in the link register, issue only of a presented
+       entry and commit or rewind only of issued ones, one data slot for
+       each half a held write writes, and a reference queue against which
+       every presented request must equal the next one due, whole
+   * - ``lnd_xbar_rsp_queue_chk``
+     - No overflow or underflow, a push only with a credit, one credit per
+       beat that left, a cycle later, and the head beat held until popped
+
+``dv/xbar/tb_xbar.sv`` drives the crossbar from four port models and four
+slice models that issue, commit and rewind at random and push response beats
+within their credits. A reference of every queue checks each presented
+request, response beat, write ack and ready. Directed phases fill a queue
+and its data slots and check which flits are refused, and a random phase
+resets the crossbar in mid-traffic. The run fails unless it met full queues,
+rewinds, bypasses and two-flit writes. ``dv/tests.list`` runs it at four sets
+of depths (``xbar_small``, ``xbar_16``, ``xbar_odd`` and
+``xbar_one_slot``), and ``xbar_16`` is the block's own.
