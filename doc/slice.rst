@@ -463,3 +463,113 @@ keep the S0 to S2 paths short:
   an enable of its own, so that no one net drives the macros of every way.
 - Credits are updated from the one-hot grant and from returns registered a
   cycle earlier.
+
+Structure and sizes
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``lnd_slice``
+     - The units below, the two-entry prefill queue (``lnd_fifo``) and the
+       replay credit wiring between the tag pipeline and the MSHRs
+   * - ``lnd_tag_pipe``
+     - Tag and state RAMs, the state clear after reset, stage registers and
+       the instances of its parts
+   * - ``lnd_tag_pipe_issue``, ``lnd_tag_pipe_arb``
+     - S0: candidates, slot arbiter, RAM address and the squash of younger
+       slots of a rejected queue
+   * - ``lnd_tag_pipe_lookup``, ``lnd_tag_pipe_victim``
+     - S1: state forward, tag compare, walk match and RRIP victim
+   * - ``lnd_tag_pipe_decide``
+     - S1 case sort and S2 decision, MSHR and eviction updates, state write
+   * - ``lnd_tag_pipe_data``
+     - S3 to S6: data array access, partial-write merge, response beats and
+       write acks
+   * - ``lnd_tag_pipe_flow``
+     - Queue wake-ups, pool holds and claims, response credits
+   * - ``lnd_tag_pipe_report``
+     - Registered walk results, prefill outcomes and counter events
+   * - ``lnd_mshr``
+     - The 32 entries, the S1 lookup, the free list, and one round-robin
+       arbiter each (``lnd_arb_rr``) for installs, replays, write
+       acknowledgements, fill reads and eviction-buffer copies
+   * - ``lnd_mshr_entry``
+     - One MSHR: phase, line address, way, owner, up to eight targets, and a
+       line buffer of 64 bytes with a byte mask
+   * - ``lnd_evict``, ``lnd_evict_wdata``, ``lnd_data_array``
+     - Memory side, described in its own note
+   * - ``lnd_maint_walk``
+     - Set walker, described in the maintenance note
+   * - ``lnd_part_count``
+     - Occupancy counts of the slice, described in the partition control
+       note
+
+.. list-table:: Queues and pools of one slice
+   :header-rows: 1
+
+   * - Resource
+     - Size
+     - Storage
+   * - MSHRs
+     - 32, each with 8 targets
+     - Flops, line buffers included
+   * - Eviction buffer entries
+     - 32
+     - Line store on macros, the rest in flops
+   * - Response credits
+     - ``RspQueueDepth`` beats for each port
+     - Counters
+   * - Prefill queue
+     - 2 lines
+     - Flops
+   * - Walker queue of sets with dirty ways left
+     - 8
+     - Flops
+   * - Fill read queue to AR, write data buffer to W
+     - 2 and 2
+     - Flops
+
+Checkers
+--------
+
+``dv/chk/lnd_slice_bind.sv`` binds these checkers into every slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Asserts
+   * - ``lnd_slice_chk``
+     - At most one live allocation per way, a new allocation's way held by a
+       live MSHR, no victim in a way whose MSHR still has targets, no hit for
+       a port with a read target in a live MSHR of the line, no DRAM read of
+       a line whose write-back has no B, eviction entries free or live, the
+       prefill queue protocol, issue only from a queue with an entry, and
+       the AXI4 master handshakes
+   * - ``lnd_tag_pipe_chk``
+     - Only a valid line dirty, no slot before the clear ends, the queue
+       protocol and pool holds, same-set slots two cycles apart, one hit way
+       at most, the victim inside the mask and never reserved, installs and
+       replays in their own way, S3 and S6 on different banks, the
+       partial-write hold, one response beat per port and cycle, the walk
+       and prefill slot rules, occupancy events equal to the state change,
+       the credit flag, and the walk and port slot bounds of the formal
+       proofs
+   * - ``lnd_mshr_chk``
+     - One MSHR per line outside Ack, the free count, updates only to
+       entries in a fitting phase, no merge or second install after the
+       install slot, held and valid install and replay offers, replays only
+       with credit, every handed-over write acknowledged exactly once before
+       its MSHR frees, and the fill read handshake
+   * - ``lnd_mshr_entry_chk``
+     - No replay in flight in a free entry, and the credit port following the
+       head target
+   * - ``lnd_part_count_chk``
+     - Counts never unknown, and no partition's count, nor their sum, below
+       zero or above the lines of the slice once the events are applied
+
+The MSHR and eviction-buffer assertions that the hazard proofs also state are
+listed in the formal proofs, section Assertions in simulation.
