@@ -17,6 +17,11 @@ data follows at S6, either the whole victim line or the write's bytes with
 their strobes. An entry that is not marked partial always writes all 64 bytes,
 whatever strobes come with its data.
 
+The entry state, the lookup, the AW order and the B match are in
+``lnd_evict``. The line store is in ``lnd_evict_wdata``: one 32 × 288-bit
+1R1W RAM for each beat, holding its data and strobes, a queue of the entries
+in AW order, and a two-beat output buffer in front of W.
+
 Once its data is in, an entry sends AW and both W beats, and it retires at its
 B. Retirement is broadcast on ``evict_tag_retire_valid`` in the cycle the entry
 becomes free, and ``evict_live`` shows every allocated entry.
