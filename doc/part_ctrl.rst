@@ -69,3 +69,55 @@ corrected errors up to the top of the counter. Each slice keeps its own
 occupancy counts (``lnd_part_count``) of valid lines per partition. The
 occupancy register sums the four slices' counts for the partition selected by
 the address.
+
+Occupancy counts of a slice
+---------------------------
+
+Each slice holds one ``lnd_part_count``. It registers the install and the
+leaving ways that the tag pipeline reports after S2, each leaving way with
+the owner read from the tag RAMs, and adds them to eight counts of
+``OccWidth`` bits (enough for every line of a full slice) in the next cycle.
+A count therefore follows its event by two cycles. The counts stay exact
+because every install and every removal of a valid line passes through the
+S2 state write, which reports it.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``lnd_part_ctrl``
+     - APB decode, shadow and active masks, arm bit, commit, reclaim ways,
+       command and descriptor payloads, interrupt status and enables, read
+       multiplexer
+   * - ``lnd_part_err_log``
+     - Two instances, for write-back errors and for uncorrectable data
+       errors. Each keeps the first error and a 16-bit count
+   * - ``lnd_part_stats``
+     - 32-bit hit counters of the eight partitions, the 32-bit
+       corrected-error counter and the occupancy sum over the slices
+
+Checker and tests
+-----------------
+
+``lnd_part_ctrl_chk``, bound by ``dv/chk/lnd_top_bind.sv``, asserts the
+APB protocol of the master and the answers of the slave, a commit only on an
+armed frame sync or the software command, active masks that change only at a
+commit and then to the shadow set, a shadow set changed only by its own
+writes and armed only by a ``COMMIT_CTRL`` write, the disarm at a commit,
+``irq`` as the OR of the enabled status bits, and a command, descriptor or
+reclaim sent exactly with its accepted write or commit, never to a busy
+engine or a full queue.
+
+``dv/ctrl/tb_part_ctrl.sv`` drives the unit alone against a reference of its
+registers, with stand-ins for the maintenance and prefill engines and random
+events from the slices. It checks every register and its reset value,
+PSLVERR on reserved, misaligned and read-only offsets, the commit, the
+refusals, the interrupt bits, both error logs and the counters up to their
+limits (test ``part_ctrl``). ``dv/ctrl/tb_part_count.sv`` checks the
+occupancy counts of one slice against its own record of the slice's lines,
+under random installs, evictions and walks (tests ``part_count`` and
+``part_count_1024``).
