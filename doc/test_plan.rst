@@ -5,9 +5,14 @@ The block is verified by self-checking SystemVerilog testbenches, each built
 from modules, tasks and bus-functional models. Expected values come from the
 block's transaction-level reference model (``dv/model``) or from a
 testbench's own model of a standard, never from the design. Every test runs
-under the simulator and under Verilator 5.052 with assertions on, on fixed
-seeds, and prints its progress and a closing ``N passed, N failed`` line.
-``make test`` runs the list in ``dv/tests.list``.
+with assertions on, on a fixed seed, and prints its progress and a closing
+``N passed, N failed`` line. The tests are listed in ``dv/tests.list``.
+``make test`` runs every test marked ``sim`` or ``both`` under the
+simulator, and ``make coverage`` runs every test marked ``both`` or ``vlt``
+under Verilator 5.052. Unit tests and most 16-set top-level tests are
+marked ``both``. The 1024-set top-level tests, ``top_reset_release`` and three
+16-set top-level tests run under the simulator only, and the ``_rand`` copies
+of those three run under Verilator only, from a random state.
 
 Invariants are concurrent assertions in checker modules (``dv/chk``), bound
 into every testbench that holds the unit. They cover every handshake and
@@ -60,9 +65,21 @@ Unit testbenches
      - Four queue models, response queues with credits and the memory model
        on a slice of 16 and one of 1024 sets, checked against the reference
        model; directed and random tests listed below
+   * - ``dv/gate/tb_gate_reset.sv``
+     - Block
+     - Every VALID and READY output, ``pready``, ``pslverr`` and ``irq`` in
+       reset and after the release, and the release counts of the interface
+       specification (``top_reset_release`` and ``top_reset_release_1024`` on
+       the RTL, and the netlist in ``make pnr``)
 
 Slice tests
 -----------
+
+``tb_slice`` runs every test below in one run unless ``+test=NAME`` picks one.
+The entries ``slice_1`` to ``slice_8`` of ``dv/tests.list`` run all of them
+on eight seeds, and the ``slice_*_acks`` and ``slice_replay_other`` entries
+run one test each. The slice testbench is described in
+``dv/slice/README.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +119,147 @@ Top-level tests
 
 The top-level testbench drives the whole block through four AXI4 master
 models, four memory models on one DRAM image, an APB master and a frame-sync
-generator. Its tests are listed in ``dv/top/README.rst``.
+generator. Every read beat is checked against the reference model, and the
+probes of ``lnd_top_probes`` check the mask of every line request and every
+allocation. The testbench, its plusargs and the details of most tests are in
+``dv/top/README.rst``. A test runs at 16 sets unless its name ends in
+``_1024``, and a name ending in ``_rand`` starts from a random state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - What they show
+   * - ``top_bfm_loop``
+     - The bus models against the reference model, and a planted bad beat
+       that the model must report
+   * - ``top_random``, ``top_random_parts``, ``top_random_parts_rand``,
+       ``top_random_1024``, ``top_random_init``
+     - Random bursts of every kind on all ports with backpressure, memory
+       stalls, stash writes and consume-once reads, with small and empty
+       masks in ``random_parts``, and occupancy checked at quiet points
+   * - ``top_contention``, ``top_contention_fixed``,
+       ``top_contention_fixed_rand``, ``top_fast_memory``
+     - The same traffic in a small shared window, with more FIXED bursts, or
+       with a memory latency of 1 to 6 cycles
+   * - ``top_raw_ports``, ``top_same_id``, ``top_spec_merge``,
+       ``top_wrap_atomic``
+     - The ordering rules of the interface specification
+   * - ``top_reset_mid``, ``top_reset_mid_rand``, ``top_first_cycle``,
+       ``top_first_cycle_1024``, ``top_first_cycle_1024_rand``,
+       ``top_spec_reset``
+     - Resets in mid-traffic and without traffic, and transfers in the first
+       cycle after each release
+   * - ``top_regs``
+     - Register reset values, fields and PSLVERR
+   * - ``top_masks``, ``top_epoch``, ``top_commit_traffic``
+     - Masks, commits on armed frame syncs, lost ways still hit, one epoch
+       for every burst, and the address-handshake wait across commits
+   * - ``top_spec_errors``, ``top_dram_errors``, ``top_wb_error``,
+       ``top_ecc``
+     - Every error source with its response, log and interrupt
+   * - ``top_evict_race``, ``top_review3``, ``top_wb_no_wait``,
+       ``top_dirty_stream``
+     - Reads and writes of lines in the eviction buffer, same-line
+       write-back order, write-backs while fills are held, and the read rate
+       over dirty victims
+   * - ``top_latency``, ``top_latency_1024``, ``top_throughput``
+     - The latency and throughput targets
+   * - ``top_maint_ops``, ``top_maint_ops_1024``
+     - Clean, invalidate and both, by partition and by range, on a quiet
+       cache, over sets that hold several dirty lines of the partition and
+       lines of another, and a range across 4 GiB. At done every line of the
+       scope is clean or gone with its dirty data in DRAM, the other lines
+       are untouched, and every line reads its last write
+   * - ``top_maint_traffic``, ``top_maint_traffic_1024``
+     - Each command while other partitions write and read around the scope
+       and a non-allocating partition writes into it. Every line of the scope
+       that was dirty at the start is clean or gone at done
+   * - ``top_maint_shrink``
+     - A commit with reclaim shrinks the mask of the partition that a flush
+       walks. The flush covers every way, and the reclaim runs after it
+   * - ``top_maint_reclaim``, ``top_maint_reclaim_1024``
+     - Reclaim with and without the reclaim bit, ways given back before and
+       during the walk, reclaims of two commits merged behind a running
+       command, a command refused meanwhile, and a reclaim under traffic
+   * - ``top_maint_busy``
+     - Command fields, a second command refused without effect, and done with
+       and without the interrupt enable
+   * - ``top_maint_evict_race``
+     - A dirty line of the scope evicted by a miss around the command, with
+       its write-back held. Done waits for its B
+   * - ``top_maint_install_gap``
+     - A walk between the install that acknowledged a write and the replay of
+       the reads merged with it, while the reading ports hold RREADY low
+   * - ``top_maint_wb_error``
+     - A failed write-back in a flush, in another partition during a flush
+       and in a reclaim, each with ``MAINT_ERR``, and a flush without errors
+   * - ``top_maint_reset``, ``top_maint_reset_1024``
+     - A reset in mid-flush, and commands and reclaims written in the first
+       cycles after a release, which wait for the clear
+   * - ``top_maint_perf``
+     - The flush targets at 1024 sets and other partitions' hit throughput
+       during a flush
+   * - ``top_prefill``, ``top_prefill_queue``, ``top_prefill_rate``,
+       ``top_prefill_error``, ``top_prefill_reclaim``,
+       ``top_prefill_first_cycles``, ``top_prefill_first_cycles_1024``
+     - Prefill outcomes over dirty lines and every slice, the descriptor
+       queue and its refusals, the limit of 8 lines per slice, the rate,
+       failed fills, empty masks, commits during a prefill, and the wait for
+       the clear
+   * - ``top_consume_race``, ``top_spec_consume``, ``top_spec_stash``
+     - Consume-once reads and stash writes, alone and racing other ports
+   * - ``top_counters``
+     - Hit and occupancy counters and their clears
+   * - ``top_rready_hold``, ``top_spec_rsp_full``, ``top_fairness``
+     - A port that holds RREADY or BREADY delays only itself, and every port
+       keeps its share under miss traffic
+   * - ``top_cover_pools``, ``top_cover_commit_walk``, ``top_cover_walk_cap``,
+       ``top_cover_evict_copy``
+     - Written for cover points, see below
+
+Requirements and their tests
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Covered by
+   * - Every read returns the latest write to each byte in AXI order
+     - The reference model in every slice and top-level test
+   * - After a consume-once read the address returns what DRAM held
+     - ``top_spec_consume``, ``top_consume_race``, slice test
+       ``stash_and_consume``
+   * - No allocation evicts a way outside the requester's active mask
+     - ``lnd_tag_pipe_chk`` in every slice and top-level test, the allocation
+       probe of ``lnd_top_probes``, ``top_masks``, ``top_prefill_reclaim``
+   * - When a flush completes, no line of the partition that was dirty at
+       its start remains dirty
+     - ``top_maint_ops``, ``top_maint_traffic``, ``top_maint_shrink``,
+       ``top_cover_commit_walk``, ``top_maint_evict_race``
+   * - Every request observes a single epoch
+     - The epoch proof, ``lnd_port_chk``, the mask probe of
+       ``lnd_top_probes``, ``top_epoch``, ``top_commit_traffic``
+   * - A commit that shrinks a mask while a flush of that partition is
+       mid-walk
+     - ``top_maint_shrink``, ``top_cover_commit_walk``
+   * - A read of a line in the eviction buffer while another port writes it
+     - ``top_evict_race``, ``top_cover_evict_copy``
+   * - A consume-once read racing a partial write merged from another port
+     - ``top_consume_race``
+   * - A prefill range that spans slices and hits dirty lines
+     - ``top_prefill``
+   * - A double-bit error on a dirty victim
+     - ``top_ecc``
+   * - Each reset alone, in mid-traffic, and an access in the first cycle
+       after it ends
+     - ``top_reset_mid``, ``top_first_cycle``, ``top_spec_reset``,
+       ``top_maint_reset``, ``top_reset_release``
+   * - Read-hit latency, lookups per cycle, commit stall, flush time and hit
+       throughput during a flush
+     - ``top_latency``, ``top_throughput``, ``top_commit_traffic``,
+       ``top_maint_perf``, with the figures in the README
 
 Maintenance, prefill, errors and counters
 -----------------------------------------
@@ -144,9 +301,9 @@ Maintenance, prefill, errors and counters
      - Prefill outcomes, occupancy and hit events, error reports with
        flipped bits, and replays of other ports while one port has no
        response credit
-   * - Top-level tests ``top_maint_*``, ``top_prefill_*``, ``top_ecc_*``,
-       ``top_counters``, ``top_rready_hold``, ``top_fairness``
-     - Listed in ``dv/top/README.rst``
+   * - Top-level tests of maintenance, prefill, data errors, counters and
+       progress
+     - Listed under Top-level tests above
 
 Cover points
 ------------
