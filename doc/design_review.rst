@@ -7,8 +7,10 @@ recomputed its budgets and reported only faults they could show. A second
 review of the plan followed later. Each finding that held is listed below
 with its fix and the test or run that covers it.
 
-A test named here is in ``dv/tests.list`` and runs under ``make test`` unless
-the row says otherwise.
+A unit or top-level test named here is an entry of ``dv/tests.list``. A
+slice test is a test of ``tb_slice``, which the entries ``slice_1`` to
+``slice_8`` run. All of them run under ``make test`` unless the row says
+otherwise.
 
 First review
 ------------
@@ -272,10 +274,10 @@ requirements. These findings held.
        response credits, the tag RAM enables, the S2 decision into the MSHR
        byte merge, and the port's splitter, write tracker and ROB pick.
      - high
-     - Each path was shortened in the RTL. One slice now has +34.8 ps and one
-       port +236 ps with ideal clocks, and every internal path of the block
-       meets the clock. The block misses by 62.9 ps on APB input paths into
-       the prefill engine, listed in the README.
+     - Each of these paths was shortened in the RTL. The current slacks of the
+       block, one slice and one port are in the README's measured results.
+       The block as a whole still misses the clock with ideal clocks, which
+       the README lists as a known issue.
      - ``make synth`` of the block, of one slice and of one port
    * - 20
      - Under random misses into small partition masks, address handshakes
