@@ -247,9 +247,10 @@ only after all four walkers and of the kind started.
 .. list-table:: Unit tests
    :header-rows: 1
 
-   * - Test
+   * - Testbench and tests
      - What it runs
-   * - ``lnd_maint_walk_tb``
+   * - ``lnd_maint_walk_tb`` (``maint_walk_16``, ``maint_walk_1024``,
+       ``maint_walk_queue2``, ``maint_walk_rate``)
      - Walks against a model of the tag pipeline that takes offers with
        random stalls and answers three cycles after each take from its own
        cache image, and of an eviction buffer with random retirement
@@ -265,7 +266,7 @@ only after all four walkers and of the kind started.
        the write-back rate and checks that it reaches 0.9 of what the
        eviction buffer model can retire (at 256 sets or more and a queue of
        8)
-   * - ``lnd_maint_tb``
+   * - ``lnd_maint_tb`` (``maint_1``, ``maint_2``)
      - The engine with four walker models of random latency and a model of
        the active masks that commits change. It checks the wait for the
        clear, reclaim before command, merging of reclaims across commits, a

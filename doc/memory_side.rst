@@ -166,16 +166,17 @@ S6 write follows the S3 read of its line three cycles earlier.
 .. list-table:: Unit tests
    :header-rows: 1
 
-   * - Test
+   * - Testbench and tests
      - What it runs
-   * - ``lnd_secded_tb``
+   * - ``lnd_secded_tb`` (``secded``)
      - Every single-bit flip of 112 words, every double flip of 8 words,
        random double flips of 104 words, and poisoned words
-   * - ``lnd_data_array_tb``
+   * - ``lnd_data_array_tb`` (``data_array_16``, ``data_array_1024``)
      - Random reads, whole-granule writes with poison and read-modify-writes
        against a reference image, with up to two bit flips per granule made in
        the RAM models, and a reset in mid-traffic
-   * - ``lnd_evict_tb``
+   * - ``lnd_evict_tb`` (``evict_slice0``, ``evict_slice1``,
+       ``evict_slice3``)
      - Random allocation, data, lookups, pins and copies in busy and sparse
        phases against a memory model with 60 to 200 cycles of latency, random
        ready signals, 1 in 30 error responses and a 1,500-cycle AR stall. It
