@@ -344,7 +344,9 @@ BRESP), and that nothing is left over at the end.
        0 to 7 cycles after its first R beat. The short line must leave in the
        cycle after the long line's last beat
 
-``make test`` runs seeds 1, 2 and 3 under both simulators.
+The entries ``port_1``, ``port_2`` and ``port_3`` of ``dv/tests.list`` run
+seeds 1, 2 and 3, under the simulator in ``make test`` and under Verilator in
+``make coverage``.
 
 Each seed runs in a few seconds under either simulator and passes under
 both. The simulator gives other counts for the same seed, because its random

@@ -140,7 +140,8 @@ its own slice with the mask of its send cycle, or else that its partition's
 mask was empty at a cycle in which the engine could have reached it. It also
 checks the limit of 8 lines per slice, done order and error flags against the
 lines' own finishes, the wait for the clear, a slice that stops finishing, and
-a reset in mid-run. The bound checker ``lnd_stash_chk`` repeats the per-line
-rules at the ports, and asserts that a slice never holds lines of two
+a reset in mid-run. It runs as ``stash_1`` and ``stash_2`` on two seeds. The
+checker ``lnd_stash_chk``, bound by ``dv/chk/lnd_stash_bind.sv``, repeats the
+per-line rules at the ports, and asserts that a slice never holds lines of two
 descriptors and that no descriptor is done while a slice holds one of its
 lines.
