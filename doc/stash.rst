@@ -38,6 +38,12 @@ slice is then recorded against the descriptor of that slice's cursor. The
 oldest descriptor is done when every cursor has left it. The done pulse carries
 the error flag if any of its lines reported a failed fill.
 
+Each cursor keeps its own copy of its descriptor's range and partition,
+loaded when it moves to the descriptor, and compares its line with that copy.
+The select among the four queued descriptors is therefore off the path from
+the range compare to the cursor step, which was the worst path of the block
+in synthesis before the copy was added (``syn/README.rst``).
+
 Ports
 -----
 
