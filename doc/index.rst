@@ -5,8 +5,8 @@ Lindy-LLC is a 4 MiB memory-side last-level cache with four 256-bit AXI4
 slave ports, four slices of 16 ways, eight way partitions committed at frame
 boundaries, maintenance by partition or address range, a stash prefill
 engine, consume-once reads and SECDED on the data array. You integrate it
-from the interface specification and the register map. The design notes
-describe each unit for the engineers who change it.
+from the interface specification, the register map and the integration
+notes. The design notes describe each unit for the engineers who change it.
 
 .. toctree::
    :maxdepth: 1

@@ -192,7 +192,8 @@ in ``syn/README.rst``.
      - The same
 
 The block uses 1,000 macros at 1,024 sets and 552 at 16 sets. The 16-set
-mapping was read from the wrappers elaborated at those sizes with Yosys. The
+column was found by elaborating the two wrappers with Yosys at the size of
+each array. The
 layout reads copies of the macro abstracts with shortened supply rails, which
 ``syn/README.rst`` explains.
 
@@ -226,6 +227,11 @@ maximum and a minimum delay, with the reason for each budget in the file.
    * - Reset
      - A false path in synthesis. Recovery and removal are timed by the
        layout from the clock tree step on
+
+The budgets assume that every AXI4 and APB partner drives and samples the
+block's ports from its own flops. If a partner puts logic between its flops
+and the block, that logic must fit in a fifth of the period, or you must
+change the budgets and time the block again.
 
 ``make pnr`` lays out the units one by one at 16 sets per slice with the
 constraints ``syn/pnr/constraint.sdc`` and the settings
