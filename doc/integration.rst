@@ -24,12 +24,11 @@ reset of every control flop in the block, so the reset tree has the fan-out
 of the whole block and is built by the layout. Line data, RAM contents and
 datapath registers are not reset. After the release each slice clears its
 state RAM, one set per cycle, and the AXI4 ports stay closed until every
-slice is clear. The tests ``top_random_init`` and the ``_rand`` variants of
-``dv/tests.list`` start the block from random initial values to show
-that nothing depends on the values before reset. The
-cycle counts are in the interface specification, section Reset. Dirty lines
-are lost at reset, so you must reset the DRAM controller together with the
-cache.
+slice is clear. The cycle counts are in the interface specification, section
+Reset. The test ``top_random_init`` and the ``_rand`` entries of
+``dv/tests.list`` start the block from random initial values, so that a
+dependence on values before reset would show. Dirty lines are lost at reset,
+so you must reset the DRAM controller together with the cache.
 
 File lists
 ----------
@@ -166,7 +165,7 @@ in ``syn/README.rst``.
      - Module and wrapper
      - Macro at 1,024 sets
      - Macro at 16 sets
-   * - Data array column, one per bank and granule (128 for each slice)
+   * - Data array column, one per bank and granule (32 for each slice)
      - ``lnd_data_array``, ``lnd_ram_sp``
      - ``fakeram7_2048x39``, 4 for each column, 512 in the block
      - ``fakeram7_64x25``, 3 for each column, 384 in the block
@@ -193,9 +192,8 @@ in ``syn/README.rst``.
 
 The block uses 1,000 macros at 1,024 sets and 552 at 16 sets. The 16-set
 column was found by elaborating the two wrappers with Yosys at the size of
-each array. The
-layout reads copies of the macro abstracts with shortened supply rails, which
-``syn/README.rst`` explains.
+each array. The layout reads copies of the macro abstracts with shortened
+supply rails, which ``syn/README.rst`` explains.
 
 Synthesis and layout
 --------------------
