@@ -213,8 +213,7 @@ maximum and a minimum delay, with the reason for each budget in the file.
    * - Clock
      - ``clk``, 2,604 ps
    * - Input and output maximum delay, block, port front end and crossbar
-     - 20% of the period, because every AXI4 and APB partner registers its
-       side of each channel
+     - 20% of the period
    * - Input and output maximum delay, slice
      - 30% of the period, for the crossbar logic on the far side of its
        links. The layout gives the crossbar 30% as well
@@ -239,6 +238,6 @@ Each layout must have every net routed, no router DRC violation and no
 negative setup or hold slack at the slow and fast corners, and its routed
 netlist must be proved equal to its RTL. The block's netlist at 16 sets then
 runs the reset test from unknown state and one top-level test in
-simulation. The flow, its
-reports and the results are described in ``syn/README.rst``, and the open
-timing and layout items are listed in the README's known issues.
+simulation. Synthesis, its reports and its results are described in
+``syn/README.rst``. The state of the layout and the open timing items are
+listed in the README's known issues.
