@@ -357,7 +357,8 @@ returns 0 in Verilator 5.052.
    * - Eviction-buffer read while written
      - A read copied from the eviction buffer, with a write of another
        port to the line within 64 cycles
-     - ``top_cover_evict_copy``, ``top_commit_traffic``, ``top_random_init``
+     - ``top_cover_evict_copy``, ``top_random``, ``top_contention``,
+       ``top_maint_traffic``
    * - Consume-once read
      - On a clean line, a dirty line, and merged behind a pending write
      - ``top_random``, ``top_random_init``, ``top_consume_race``,
@@ -380,9 +381,9 @@ returns 0 in Verilator 5.052.
        BRESP SLVERR at the ports, and PSLVERR for a misaligned, reserved or
        read-only access, ``MAINT_CMD`` while busy, and ``PF_CTRL`` full or
        with ``LINES`` zero
-     - ``top_dram_errors``, ``top_wb_error``, ``top_ecc``, ``top_regs``,
-       ``top_maint_busy``, ``top_maint_reclaim``, ``top_prefill_queue``,
-       except the two DECERR bins
+     - ``top_spec_errors`` (every bin but ``PF_CTRL`` full),
+       ``top_dram_errors``, ``top_wb_error``, ``top_ecc``, ``top_regs``,
+       ``top_maint_busy``, ``top_prefill_queue``
    * - Response queue full
      - A slice's response queue to each port full, at depth 16
      - ``xbar_16``
@@ -396,11 +397,9 @@ returns 0 in Verilator 5.052.
        queue waits
      - ``top_cover_walk_cap``, ``top_maint_traffic``
 
-The tests in this table hit the bins in the Verilator coverage data of the
-16-set top-level tests and of ``xbar_16``, except the two DECERR bins.
-``top_spec_errors`` answers a fill and a write-back with DECERR, which the
-covergroup samples under the simulator, but the Verilator coverage data of
-that test has not been read.
+The tests named in this table were read from each test's own Verilator
+coverage data, from a run of ``make coverage`` on an earlier commit with the
+same testbenches. Other tests hit some of the bins as well.
 
 .. list-table::
    :header-rows: 1
