@@ -25,7 +25,7 @@ Register map
    * - ``0x004``
      - ``VERSION``
      - RO
-     - ``0x00020000``
+     - ``0x00010000``
      - Major version in [31:16], minor version in [15:0]
    * - ``0x008``
      - ``STATUS``

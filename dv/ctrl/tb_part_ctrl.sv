@@ -34,7 +34,7 @@ module tb_part_ctrl;
   localparam logic [11:0] RegOccupancy = 12'h100;
   localparam logic [11:0] RegHitCount = 12'h120;
   localparam logic [31:0] IdValue = 32'h4C4E_4459;
-  localparam logic [31:0] VersionValue = 32'h0002_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
 
   // Interrupt status bits
   localparam int CommitDoneBit = 0;

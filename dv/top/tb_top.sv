@@ -41,7 +41,7 @@ module tb_top #(
   localparam logic [ApbAddrWidth-1:0] RegOccupancy0 = 12'h100;
   localparam logic [ApbAddrWidth-1:0] RegHitCount0 = 12'h120;
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4C4E_4459;
-  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0002_0000;
+  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0001_0000;
   localparam logic [ApbDataWidth-1:0] CommitArm = 32'h1;
   localparam logic [ApbDataWidth-1:0] CommitNow = 32'h2;
   localparam logic [ApbDataWidth-1:0] ClearHits = 32'h1;

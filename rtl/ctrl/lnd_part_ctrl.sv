@@ -89,7 +89,7 @@ module lnd_part_ctrl
 
   // Constant register values
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4C4E_4459;
-  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0002_0000;
+  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0001_0000;
   localparam way_mask_t MaskReset = '1;
 
   // Field widths and positions
