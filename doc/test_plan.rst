@@ -148,6 +148,45 @@ Maintenance, prefill, errors and counters
        ``top_counters``, ``top_rready_hold``, ``top_fairness``
      - Listed in ``dv/top/README.rst``
 
+Waits under contention
+----------------------
+
+Two top-level tests measure waits that the progress rules of the interface
+specification leave without a figure. Both check every read beat against the
+reference model, and both print their figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``top_set_contention``
+     - Port 3 streams whole-line write hits to one set of slice 2 while port 1
+       sends hits to the other sets of that slice and port 0 reads lines of the
+       written set. Eight patterns of 3,000 cycles each vary the write length
+       (whole and half lines), the write IDs, gaps on port 3, a second writer or
+       a second stream to other sets on port 2, port 1 writing instead of
+       reading, other sets in the written set's data array bank, and port 0's
+       read length and reads in flight.
+     - In every pattern port 0, which always has a read waiting, completes a
+       read in every stretch of 256 cycles while the streams run, and every
+       read of port 0 takes at most 256 cycles from its AR handshake to its
+       last R beat. The 256 cycles are this test's own bound, not a figure of
+       the requirements.
+   * - ``top_replay_wait``
+     - Every MSHR of slice 1 is taken by a partial write miss of port 0, ports
+       1 to 3 merge a two-beat FIXED partial write each into every MSHR (seven
+       writes per MSHR), and 320 cycles after the start one line read per line
+       is spread over the ports. The memory answers after 600 cycles, so the
+       fills return back to back. Rounds with reads alone and with one write
+       per MSHR, started the same way, give the reference, and a last round
+       uses 400 to 800 cycles of memory latency.
+     - Every read and write is answered OKAY with the model's data, every
+       write is answered after its line's fill (so it was merged), and nothing
+       hangs. The test prints the worst AR handshake to first R beat and fill
+       to first R beat, and what the six merged writes add to them.
+
 Cover points
 ------------
 
