@@ -448,6 +448,15 @@ keep the S0 to S2 paths short:
   older one is loaded into AW, judged from registered state. The AW grant of
   the cycle is not looked at, so the grant does not reach the allocation, and
   the wait ends one cycle after the older entry's load.
+- Each eviction entry has a flop that tells whether it may be loaded into AW
+  in the next cycle. It is set from the next state of the entry's flags, so
+  the AW arbiter starts from these flops, and the flags, which many other
+  paths read, stay off its path. An entry allocated in a cycle is not ready in
+  the next one, because line data come only to live entries.
+- The W channel's queue of entries in AW order is written one cycle after the
+  AW load, from a register, so the AW grant does not drive every slot of the
+  queue. In that cycle an entry that is still on its way into an empty queue
+  is taken as the head. It cannot be popped before its first beat is read.
 - The set part of a walked line is compared with the bounds of a range command
   at S0, so that S1 compares only the tags of the ways.
 - S1 chooses the victim both from the state RAM and from the forward register,

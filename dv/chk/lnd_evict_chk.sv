@@ -62,6 +62,9 @@ module lnd_evict_chk
     input logic         [     NumEvict-1:0] b_done_q,
     input logic         [     NumEvict-1:0] pinned_q,
     input logic         [     NumEvict-1:0] copy_pending_q,
+    input logic         [     NumEvict-1:0] aw_loaded_q,
+    input logic         [     NumEvict-1:0] order_wait_q,
+    input logic         [     NumEvict-1:0] aw_ready_q,
     input logic         [     NumEvict-1:0] lookup_match,
     input logic                             b_valid_q,
     input logic         [     NumEvict-1:0] b_target,
@@ -277,6 +280,11 @@ module lnd_evict_chk
   assert property (@(posedge clk) disable iff (!rst_n) evict_tag_retire_valid |->
                    !(mshr_evict_pin_valid && mshr_evict_pin_idx == evict_tag_retire_idx))
   else $error("lnd_evict: pin of an entry that retires in the same cycle");
+
+  // AW readiness, registered from the next state, matches the entry flags
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_ready_q == (live_q & has_data_q & ~aw_loaded_q & ~order_wait_q))
+  else $error("lnd_evict: AW readiness differs from the entry flags");
 
   // Lookup and B matching
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_match))

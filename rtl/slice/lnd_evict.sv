@@ -197,7 +197,7 @@ module lnd_evict
   line_strb_t                   data_strb;
   evict_vec_t                   lookup_match;
 
-  evict_vec_t                   aw_candidates;
+  evict_vec_t                   aw_ready_q;
   evict_vec_t                   aw_grant;
   logic                         aw_slot_free;
   logic                         aw_load;
@@ -291,10 +291,10 @@ module lnd_evict
           idx: onehot_index(lookup_match)
       };
 
-  // Pick an entry for AW
-  assign aw_candidates = live_q & has_data_q & ~aw_loaded_q & ~order_wait_q;
+  // Pick an entry for AW. The entries that may load are kept in flops, taken from
+  // each entry's next state, so that no entry flag fans out in front of the arbiter.
   assign aw_slot_free = !aw_valid_q || m_axi_awready;
-  assign aw_load = aw_slot_free && (|aw_candidates);
+  assign aw_load = aw_slot_free && (|aw_ready_q);
   assign aw_load_sel = aw_slot_free ? aw_grant : '0;
 
   lnd_arb_rr #(
@@ -302,7 +302,7 @@ module lnd_evict
   ) u_aw_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (aw_candidates),
+      .req    (aw_ready_q),
       .advance(aw_slot_free),
       .gnt    (aw_grant)
   );
@@ -532,6 +532,29 @@ module lnd_evict
       end
       if (copy_req_sel[entry]) begin
         copy_mshr_q[entry] <= mshr_evict_copy_mshr;
+      end
+    end
+
+    // Next state of the flags that gate AW. An entry allocated in this cycle is
+    // left out, because line data come only to live entries.
+    logic live_next;
+    logic has_data_next;
+    logic aw_loaded_next;
+    logic order_wait_next;
+    logic ready_next;
+
+    assign live_next = live_q[entry] && !retire_sel[entry];
+    assign has_data_next = has_data_q[entry] || data_sel[entry];
+    assign aw_loaded_next = aw_loaded_q[entry] || aw_load_sel[entry];
+    assign order_wait_next = order_wait_q[entry] && !order_release;
+    assign ready_next = live_next && has_data_next && !aw_loaded_next && !order_wait_next;
+
+    // Entry may load into AW in the next cycle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        aw_ready_q[entry] <= 1'b0;
+      end else begin
+        aw_ready_q[entry] <= ready_next && !alloc_sel[entry];
       end
     end
   end

@@ -60,6 +60,10 @@ module lnd_evict_wdata
   evict_idx_t                       ram_rd_addr;
   beat_t         [BeatsPerLine-1:0] ram_rd_data;
 
+  logic                             order_push_q;
+  evict_idx_t                       order_push_idx_q;
+  evict_idx_t                       order_store_head;
+  logic                             order_empty;
   evict_idx_t                       order_head;
   logic                             order_pop;
   // The order queue has a slot for every entry, so only its empty flag is read
@@ -102,6 +106,22 @@ module lnd_evict_wdata
     );
   end
 
+  // Write the order store one cycle after the AW load, so that the AW grant
+  // drives one register here instead of a slot of every entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_push_q <= 1'b0;
+    end else begin
+      order_push_q <= aw_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_push) begin
+      order_push_idx_q <= aw_push_idx;
+    end
+  end
+
   // Entries in AW order
   lnd_fifo #(
       .Width(EvictIdxWidth),
@@ -109,20 +129,25 @@ module lnd_evict_wdata
   ) u_order (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (aw_push),
-      .push_data(aw_push_idx),
+      .push     (order_push_q),
+      .push_data(order_push_idx_q),
       .pop      (order_pop),
-      .head_data(order_head),
+      .head_data(order_store_head),
       .empty    (order_status.empty),
       .full     (order_status.full),
       .count    (order_status.count)
   );
 
+  // Take an entry that is still on its way into an empty store as the head. It
+  // cannot be popped in that cycle, because its first beat is read no earlier.
+  assign order_empty = order_status.empty && !order_push_q;
+  assign order_head = order_status.empty ? order_push_idx_q : order_store_head;
+
   // Read the next beat when the output buffer will have room. A copy read takes
   // both RAMs and holds the beat back one cycle.
-  assign out_pop   = !out_status.empty && m_axi_wready;
+  assign out_pop = !out_status.empty && m_axi_wready;
   assign out_space = ((out_status.count + OutCountWidth'(read_inflight_q)) < OutSlots) || out_pop;
-  assign read_beat = !order_status.empty && !copy_read && out_space;
+  assign read_beat = !order_empty && !copy_read && out_space;
   assign order_pop = read_beat && beat_q;
 
   always_comb begin
