@@ -358,8 +358,10 @@ caught.
 
 Every fault was run against the harness and proof depth given above, after
 the change that lets a port without a read target hit a replaying MSHR's line.
-Each line that faults M1 to M8 and E1 to E4 change is still in the RTL, so
-none was moved. Faults M9 and M10 were added for that change. The ``bmc`` task
+Each line that faults M1 to M8, E1, E2 and E4 change is still in the RTL, so
+none was moved. Fault E3 now removes the order wait from the next value of
+an entry's AW readiness flag, which replaced the AW candidate vector, and it
+was caught by ``evict_aw_order`` on that RTL. Faults M9 and M10 were added for that change. The ``bmc`` task
 took 43 s to 86 s of wall time on each faulty copy, and each eviction buffer
 task 20 s to 63 s. Fault M9 was also run in the simulator on a copy of the
 RTL with ``slice_replay_other``, where the slice checker reported the hit of
