@@ -3,7 +3,9 @@
 
 Each mutant is applied to a copy of the project and its named test is run on
 that copy. A mutant is killed when the test fails, its cycle watchdog
-included. A build error or a wall-clock time-out is no kill.
+included. A build error or a wall-clock time-out is no kill. Before any run,
+every row's line must read the row's old text, so a table that has drifted from
+the RTL fails the run (--check does only this).
 """
 
 import argparse
@@ -27,13 +29,28 @@ def load(path):
     return [dict(zip(head, l.split("\t"))) for l in lines[1:] if l.strip()]
 
 
+def mismatch(root, row):
+    """Why a row's line does not read its old text in the file, or None when it does."""
+    path = root / row["file"]
+    if not path.exists():
+        return f"{row['file']} is missing"
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    if number < 1 or number > len(lines):
+        return f"{row['file']} has {len(lines)} lines, the row names line {number}"
+    if lines[number - 1].strip() != row["old"]:
+        found = [str(i + 1) for i, l in enumerate(lines) if l.strip() == row["old"]]
+        where = "found at line " + ", ".join(found) if found else "not found in the file"
+        return f"line {number} of {row['file']} does not read the old text ({where})"
+    return None
+
+
 def apply(copy, row):
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    hits = [i for i, l in enumerate(lines) if l.strip() == row["old"]]
-    if not hits:
+    index = int(row["line"]) - 1
+    if index < 0 or index >= len(lines) or lines[index].strip() != row["old"]:
         return "line gone"
-    index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -74,12 +91,28 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", default="", help="comma-separated units to run")
     parser.add_argument("--ids", default="", help="comma-separated mutant ids to run")
+    parser.add_argument("--check", action="store_true",
+                        help="only check that every row's line reads its old text")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
+    rows = load(TABLE)
+
+    # Refuse a table whose rows no longer point at their lines
+    problems = [(r["id"], mismatch(ROOT, r)) for r in rows]
+    problems = [(id, text) for id, text in problems if text]
+    for id, text in problems:
+        print(f"  {id} table row out of date: {text}", flush=True)
+    if problems:
+        print(f"mutants: {len(problems)} of {len(rows)} table rows do not match the RTL")
+        print(f"0 passed, {len(problems)} failed")
+        return 1
+    if args.check:
+        print(f"mutants: all {len(rows)} table rows match the RTL")
+        return 0
+
     if not os.environ.get("SIM_CMD"):
         sys.exit("SIM_CMD is not set; run through make")
-    rows = load(TABLE)
     if args.units:
         wanted = set(args.units.split(","))
         rows = [r for r in rows if r["unit"] in wanted]
@@ -97,7 +130,7 @@ def main():
                 killed += 1
             elif state == "survived" and row["id"] in equivalent:
                 state = f"equivalent ({equivalent[row['id']]})"
-            elif row["id"] in waived:
+            elif state == "survived" and row["id"] in waived:
                 state = f"waived ({waived[row['id']]})"
             else:
                 survived += 1
