@@ -234,9 +234,9 @@ Weaknesses found and left open:
   slice takes the credits of a line when it issues it and the port's arbiter
   pops a busy queue within four cycles. Their full-queue cover point is taken
   in the crossbar testbench (`xbar_16`).
-- Mutant m18 survives its test. It was proved equivalent with eqy
-  (`dv/mutants/equiv/m18`), a proof that takes about 40 minutes and is not
-  part of `make mutants`. The proof has not been run again since the reorder
-  buffer's entry count became a parameter.
+- Mutant m18 survives its test and is proved equivalent with eqy
+  (`dv/mutants/equiv/m18`), a proof that took 34 minutes with two jobs and is
+  not part of `make mutants`. It must be run again by hand after a change to
+  the reorder buffer.
 - Mutant m35 survives its test and is waived: it changes only a reset value
   that every walk start overwrites, which eqy cannot show equal.
