@@ -152,8 +152,8 @@ eviction fault tables.
 | Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 19 s |
 | Walk slot granted within 9 cycles; port request issued within 11 cycles with no other source in its bank | k-induction, depth 16 | 3 s and 8 s |
 
-`make mutants` killed 35 of its 37 rows. m18 survives and was proved
-equivalent, and m35 is waived. `make test` ran 106 tests without a failure, and `make coverage`
+`make mutants` killed 35 of its 37 rows. m18 and m35 survive and are proved
+equivalent (`dv/mutants/README.rst`). `make test` ran 106 tests without a failure, and `make coverage`
 ran 94 under Verilator without a failure.
 
 The protocol models (`make model`) explore 1,112,175 states (message
@@ -234,9 +234,7 @@ Weaknesses found and left open:
   slice takes the credits of a line when it issues it and the port's arbiter
   pops a busy queue within four cycles. Their full-queue cover point is taken
   in the crossbar testbench (`xbar_16`).
-- Mutant m18 survives its test and is proved equivalent with eqy
-  (`dv/mutants/equiv/m18`), a proof that took 34 minutes with two jobs and is
-  not part of `make mutants`. It must be run again by hand after a change to
-  the reorder buffer.
-- Mutant m35 survives its test and is waived: it changes only a reset value
-  that every walk start overwrites, which eqy cannot show equal.
+- The equivalence proofs of the surviving mutants are not part of
+  `make mutants` and must be run again by hand after a change to their unit
+  (`dv/mutants/README.rst`). The eqy proof of m18 took 34 minutes with two
+  jobs, and the SymbiYosys proof of m35 under a minute per task.
