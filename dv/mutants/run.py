@@ -111,8 +111,9 @@ def main():
         print(f"mutants: all {len(rows)} table rows match the RTL")
         return 0
 
-    if not os.environ.get("SIM_CMD"):
-        sys.exit("SIM_CMD is not set; run through make")
+    # Refuse to run without the simulator's status file, which tells a build error from a kill
+    if not os.environ.get("SIM_CMD") or not os.environ.get("SIM_STATUS_OPT"):
+        sys.exit("SIM_CMD or SIM_STATUS_OPT is not set; run through make")
     if args.units:
         wanted = set(args.units.split(","))
         rows = [r for r in rows if r["unit"] in wanted]
