@@ -30,6 +30,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Put crossbar pins on every track of the die edge, because its 17,362 pins
+# need more places than every second track gives
+ifeq ($(DESIGN_NAME),lnd_xbar)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Repair hold to 20 ps above zero, because the final extraction of a slice
 # left 15 endpoints 2.5 ps short at BC when repair stopped at zero
 export HOLD_SLACK_MARGIN ?= 20
