@@ -17,6 +17,11 @@ data follows at S6, either the whole victim line or the write's bytes with
 their strobes. An entry that is not marked partial always writes all 64 bytes,
 whatever strobes come with its data.
 
+The entry state, the lookup, the AW order and the B match are in
+``lnd_evict``. The line store is in ``lnd_evict_wdata``: one 32 × 288-bit
+1R1W RAM for each beat, holding its data and strobes, a queue of the entries
+in AW order, and a two-beat output buffer in front of W.
+
 Once its data is in, an entry sends AW and both W beats, and it retires at its
 B. Retirement is broadcast on ``evict_tag_retire_valid`` in the cycle the entry
 becomes free, and ``evict_live`` shows every allocated entry.
@@ -161,16 +166,17 @@ S6 write follows the S3 read of its line three cycles earlier.
 .. list-table:: Unit tests
    :header-rows: 1
 
-   * - Test
+   * - Testbench and tests
      - What it runs
-   * - ``lnd_secded_tb``
+   * - ``lnd_secded_tb`` (``secded``)
      - Every single-bit flip of 112 words, every double flip of 8 words,
        random double flips of 104 words, and poisoned words
-   * - ``lnd_data_array_tb``
+   * - ``lnd_data_array_tb`` (``data_array_16``, ``data_array_1024``)
      - Random reads, whole-granule writes with poison and read-modify-writes
        against a reference image, with up to two bit flips per granule made in
        the RAM models, and a reset in mid-traffic
-   * - ``lnd_evict_tb``
+   * - ``lnd_evict_tb`` (``evict_slice0``, ``evict_slice1``,
+       ``evict_slice3``)
      - Random allocation, data, lookups, pins and copies in busy and sparse
        phases against a memory model with 60 to 200 cycles of latency, random
        ready signals, 1 in 30 error responses and a 1,500-cycle AR stall. It
