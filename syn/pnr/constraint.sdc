@@ -4,6 +4,13 @@
 set clock_period 2604
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Clock of the partner flip-flops at the unit's ports
+# The partners sit on the block's clock tree with this unit's registers. Up to the clock tree
+# both clocks are ideal. From then on syn/pnr/port_latency.tcl gives this clock the middle of the
+# unit's own register clock latencies, so the port budgets are not spent on the tree's insertion
+# delay.
+create_clock -name port_clk -period $clock_period
+
 # Port budgets
 # A unit port faces another unit, or an AXI4 or APB partner that registers its side, as in the
 # block's synthesis constraints. The slice and the crossbar give the logic beyond their links 30%
@@ -28,15 +35,15 @@ foreach port [all_inputs] {
   }
 }
 
-set_input_delay -max $port_max_delay -clock clk $data_inputs
-set_input_delay -min $input_min_delay -clock clk $data_inputs
-set_output_delay -max $port_max_delay -clock clk [all_outputs]
-set_output_delay -min $output_min_delay -clock clk [all_outputs]
+set_input_delay -max $port_max_delay -clock port_clk $data_inputs
+set_input_delay -min $input_min_delay -clock port_clk $data_inputs
+set_output_delay -max $port_max_delay -clock port_clk [all_outputs]
+set_output_delay -min $output_min_delay -clock port_clk [all_outputs]
 
 # Reset
 # The reset comes from the block's reset synchronizer, a flip-flop on the same clock. Before
 # placement its net is not buffered, so only data pins are timed and recovery and removal are
 # false paths. The clock tree step takes these paths back and times them on the buffered net.
-set_input_delay -max $port_max_delay -clock clk $reset_port
-set_input_delay -min $input_min_delay -clock clk $reset_port
+set_input_delay -max $port_max_delay -clock port_clk $reset_port
+set_input_delay -min $input_min_delay -clock port_clk $reset_port
 set_false_path -from $reset_port
