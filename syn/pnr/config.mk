@@ -43,10 +43,10 @@ export HOLD_SLACK_MARGIN ?= 20
 # Time reset recovery and removal from the clock tree on
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
 
-# Give the port clock its latency from the built tree, then repair timing in that hook
-# instead of in the clock tree step, which would pad every input for the full insertion delay
+# Move the port clock onto the built tree, then repair timing in that hook instead of in the
+# clock tree step, which would pad every input for the whole insertion delay
 export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))port_latency.tcl
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))port_clock.tcl
 
 # Figures of each corner after the final extraction
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl

@@ -6,9 +6,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # Clock of the partner flip-flops at the unit's ports
 # The partners sit on the block's clock tree with this unit's registers. Up to the clock tree
-# both clocks are ideal. From then on syn/pnr/port_latency.tcl gives this clock the middle of the
-# unit's own register clock latencies, so the port budgets are not spent on the tree's insertion
-# delay.
+# both clocks are ideal. From then on syn/pnr/port_clock.tcl takes the port clock from the tree at
+# the unit's median flip-flop, so the port budgets are not spent on the tree's insertion delay.
 create_clock -name port_clk -period $clock_period
 
 # Port budgets
