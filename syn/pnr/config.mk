@@ -30,12 +30,23 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Put crossbar pins on every track of the die edge, because its 17,362 pins
+# need more places than every second track gives
+ifeq ($(DESIGN_NAME),lnd_xbar)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Repair hold to 20 ps above zero, because the final extraction of a slice
 # left 15 endpoints 2.5 ps short at BC when repair stopped at zero
 export HOLD_SLACK_MARGIN ?= 20
 
 # Time reset recovery and removal from the clock tree on
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
+
+# Move the port clock onto the built tree, then repair timing in that hook instead of in the
+# clock tree step, which would pad every input for the whole insertion delay
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))port_clock.tcl
 
 # Figures of each corner after the final extraction
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
