@@ -34,15 +34,26 @@ module lnd_tag_pipe_arb
 
   localparam int WalkWaitWidth = 2;
   localparam logic [WalkWaitWidth-1:0] WalkWaitMax = '1;
+  localparam int PortWaitWidth = 3;
+  localparam logic [PortWaitWidth-1:0] PortWaitMax = PortWaitWidth'(4);
 
-  logic [   NumSources-1:0] eligible;
-  logic [     NumPorts-1:0] port_req;
-  logic [     NumPorts-1:0] port_gnt;
-  logic                     port_any;
-  logic                     walk_urgent;
-  logic                     walk_first;
-  logic                     fixed_taken;
-  logic [WalkWaitWidth-1:0] walk_wait_q;
+  logic     [   NumSources-1:0]                    eligible;
+  logic     [     NumPorts-1:0]                    port_req;
+  logic     [     NumPorts-1:0]                    port_gnt;
+  logic                                            port_any;
+  logic                                            walk_urgent;
+  logic                                            walk_first;
+  logic                                            fixed_taken;
+  logic     [WalkWaitWidth-1:0]                    walk_wait_q;
+  logic     [     NumPorts-1:0][PortWaitWidth-1:0] port_wait_q;
+  logic     [     NumPorts-1:0]                    port_offer;
+  logic     [     NumPorts-1:0]                    port_long;
+  logic     [     NumPorts-1:0]                    urgent_pick;
+  logic     [     NumPorts-1:0]                    urgent_q;
+  logic                                            urgent_any;
+  logic                                            urgent_take;
+  set_idx_t                                        urgent_set_q;
+  set_idx_t                                        urgent_set_d;
 
   // Hold a candidate off a set or bank in use, short of credits, or whose first
   // response beat would meet the second beat of the slot ahead
@@ -66,6 +77,19 @@ module lnd_tag_pipe_arb
           (src_arb_port_s0[src] == pipe_arb_port_s1);
       eligible[src] = clear_arb_done && src_arb_valid_s0[src] && !set_busy && !credit_short &&
           !beat_clash;
+    end
+
+    // Keep other ports off the urgent port's set, and their writes off its bank, because a
+    // partial write in S3 holds the whole bank
+    for (int port = 0; port < NumPorts; port++) begin
+      logic same_set;
+      logic same_bank;
+      same_set  = src_arb_set_s0[SrcPort+port] == urgent_set_q;
+      same_bank = bank_of(src_arb_set_s0[SrcPort+port]) == bank_of(urgent_set_q);
+      if (urgent_any && !urgent_q[port] &&
+          (same_set || (!src_arb_rsp_s0[SrcPort+port] && same_bank))) begin
+        eligible[SrcPort+port] = 1'b0;
+      end
     end
   end
 
@@ -92,18 +116,92 @@ module lnd_tag_pipe_arb
     end
   end
 
-  // Port queues in turn
+  // Count the cycles each port has offered its request with credit and without a grant.
+  // A port short of credit waits for its own response link, so it neither counts nor
+  // stays urgent, to avoid holding other ports off its set while its master stalls.
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      port_offer[port] = clear_arb_done && src_arb_valid_s0[SrcPort+port] &&
+          !(src_arb_rsp_s0[SrcPort+port] &&
+            (credit_arb_count[port] < CreditWidth'(beats_of(src_arb_halves_s0[SrcPort+port]))));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_wait_q <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (arb_pipe_gnt_s0[SrcPort+port]) begin
+          port_wait_q[port] <= '0;
+        end else if (port_offer[port] && (port_wait_q[port] != PortWaitMax)) begin
+          port_wait_q[port] <= port_wait_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Make one long-waiting port urgent at a time, in turn. A port stays urgent until it is
+  // granted or withdraws its request, so that no two ports hold each other off.
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      port_long[port] = port_offer[port] && (port_wait_q[port] == PortWaitMax);
+    end
+  end
+
+  lnd_arb_rr #(
+      .NumReq(NumPorts)
+  ) u_urgent_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (urgent_any ? '0 : port_long),
+      .advance(1'b1),
+      .gnt    (urgent_pick)
+  );
+
+  // Select the picked port's set
+  always_comb begin
+    urgent_set_d = '0;
+    for (int port = 0; port < NumPorts; port++) begin
+      urgent_set_d = urgent_set_d | (urgent_pick[port] ? src_arb_set_s0[SrcPort+port] : '0);
+    end
+  end
+
+  // A port granted in the cycle it is picked does not become urgent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_q <= '0;
+    end else if (urgent_any) begin
+      if (|(urgent_q & (arb_pipe_gnt_s0[SrcPort+:NumPorts] | ~port_offer))) begin
+        urgent_q <= '0;
+      end
+    end else begin
+      urgent_q <= urgent_pick & ~arb_pipe_gnt_s0[SrcPort+:NumPorts];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!urgent_any) begin
+      urgent_set_q <= urgent_set_d;
+    end
+  end
+
+  assign urgent_any  = |urgent_q;
+  assign urgent_take = |(urgent_q & port_req);
+
+  // Port queues in turn. An eligible urgent port is the only request the round-robin sees,
+  // so that its grant also spends its turn.
   lnd_arb_rr #(
       .NumReq(NumPorts)
   ) u_port_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (port_req),
+      .req    (urgent_take ? urgent_q : port_req),
       .advance(!fixed_taken),
       .gnt    (port_gnt)
   );
 
-  // Walker when urgent, installs, replays, walker when idle, prefill, ports
+  // Walker when urgent, installs, replays, walker when idle, prefill, urgent port, ports
   always_comb begin
     arb_pipe_gnt_s0 = '0;
     arb_pipe_gnt_s0[SrcWalk] = walk_first;
