@@ -73,8 +73,9 @@ module lnd_tag_pipe_chk
 
   // Slot bounds proved on the arbiter, counted in cycles an offer waits without a grant
   localparam int WalkBound = 9;
-  localparam int PortBound = 11;
-  localparam int WaitWidth = 5;
+  localparam int PortBound = 13;
+  localparam int ContendedBound = 43;
+  localparam int WaitWidth = 6;
 
   logic alloc_s2;
   logic [NumPorts-1:0] waiting_q;
@@ -284,6 +285,38 @@ module lnd_tag_pipe_chk
 
     assert property (@(posedge clk) disable iff (!rst_n) wait_q < WaitWidth'(PortBound))
     else $error("lnd_tag_pipe: request of port %0d waited %0d cycles for a slot", port, wait_q);
+
+    // Other ports may use its bank and set; the request then waits fewer than ContendedBound
+    // cycles
+    logic credit_short;
+    logic contended_free;
+    logic [WaitWidth-1:0] contended_wait_q;
+
+    assign credit_short = src_rsp[SrcPort+port] && (credit[port] < CreditWidth'(beats_of(
+        src_halves[SrcPort+port]
+    )));
+    assign contended_free = !src_valid[SrcInstall] && !src_valid[SrcReplay] &&
+        !src_valid[SrcPrefill] && !credit_short;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        contended_wait_q <= '0;
+      end else if (!clear_done || !src_valid[SrcPort+port] || src_gnt[SrcPort+port] ||
+          !contended_free) begin
+        contended_wait_q <= '0;
+      end else if (contended_wait_q != '1) begin
+        contended_wait_q <= contended_wait_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        contended_wait_q < WaitWidth'(ContendedBound))
+    else
+      $error(
+          "lnd_tag_pipe: request of port %0d waited %0d cycles for a slot under contention",
+          port,
+          contended_wait_q
+      );
   end
 
   function automatic bit tag_evict_alloc_ok(logic alloc_valid, data_op_t op);

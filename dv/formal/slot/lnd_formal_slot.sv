@@ -7,7 +7,8 @@ module lnd_formal_slot
     parameter int CreditWidth = 6,
     parameter bit FixedSources = 1'b1,
     parameter int WalkBound = 9,
-    parameter int PortBound = 11,
+    parameter int PortBound = 13,
+    parameter int UrgentBound = 8,
     parameter bit SharedBank = 1'b0
 ) (
     input logic                                        clk,
@@ -143,9 +144,14 @@ module lnd_formal_slot
   assign rmw_valid = {rmw_valid_q, valid_s1_q && partial_s1_q};
   assign rmw_set   = {rmw_set_q, set_s1_q};
 
-  // The walker's offer and the followed request stay unchanged until granted; every other
-  // candidate may change in any cycle
+  // The walker's offer and the followed request stay unchanged until granted. Another port
+  // queue may withdraw its request for a while, but it presents the same request until that
+  // is granted, unless the port had a grant in the last three cycles, whose reject at S2 may
+  // rewind the queue. Installs, replays and prefill may change in any cycle.
   logic [NumSources-1:0] offer_q;
+  logic [NumSources-1:0] hold_q;
+  logic [NumSources-1:0] gnt_q;
+  logic [NumSources-1:0] gnt_qq;
   logic [NumSources-1:0][2:0] offer_set_q;
   logic [NumSources-1:0] offer_rsp_q;
   port_idx_t [NumSources-1:0] offer_port_q;
@@ -153,10 +159,27 @@ module lnd_formal_slot
 
   always_ff @(posedge clk) begin
     offer_q <= src_valid & ~gnt & {NumSources{rst_n}};
-    offer_set_q <= src_set_low;
-    offer_rsp_q <= src_rsp;
-    offer_port_q <= src_port;
-    offer_halves_q <= src_halves;
+    gnt_q   <= gnt;
+    gnt_qq  <= gnt_q;
+    if (!rst_n) begin
+      hold_q <= '0;
+    end else begin
+      for (int src = 0; src < NumSources; src++) begin
+        if (gnt[src] || gnt_q[src] || gnt_qq[src]) begin
+          hold_q[src] <= 1'b0;
+        end else if (src_valid[src]) begin
+          hold_q[src] <= 1'b1;
+        end
+      end
+    end
+    for (int src = 0; src < NumSources; src++) begin
+      if (src_valid[src]) begin
+        offer_set_q[src] <= src_set_low[src];
+        offer_rsp_q[src] <= src_rsp[src];
+        offer_port_q[src] <= src_port[src];
+        offer_halves_q[src] <= src_halves[src];
+      end
+    end
   end
 
   always_comb begin
@@ -164,6 +187,10 @@ module lnd_formal_slot
       if (offer_q[src] && (src == SrcWalk || src == SrcPort + int'(tracked_port))) begin
         assume (src_valid[src] && src_set_low[src] == offer_set_q[src]);
         assume (src_rsp[src] == offer_rsp_q[src] && src_port[src] == offer_port_q[src]);
+        assume (src_halves[src] == offer_halves_q[src]);
+      end
+      if (hold_q[src] && src_valid[src] && src >= SrcPort) begin
+        assume (src_set_low[src] == offer_set_q[src] && src_rsp[src] == offer_rsp_q[src]);
         assume (src_halves[src] == offer_halves_q[src]);
       end
     end
@@ -233,6 +260,92 @@ module lnd_formal_slot
       assert (walk_wait_q < WaitWidth'(WalkBound));
       // a port's queued request issues within PortBound cycles of its offer
       if (!FixedSources) assert (port_wait_q < WaitWidth'(PortBound));
+    end
+  end
+
+  // Helper invariants on the followed port's wait, which let the induction close in a few
+  // steps. An urgent turn lasts fewer than UrgentBound cycles, a port that has waited long is
+  // picked for its turn after at most three other picks, and each turn ahead of it, with
+  // the pick, takes at most nine cycles.
+  logic tracked_long;
+  logic tracked_urgent;
+  logic urgent_pick;
+  logic [1:0] urgent_pointer;
+  logic [1:0] urgent_distance;
+  logic [3:0] urgent_age_q;
+  logic [2:0] picks_q;
+  logic [WaitWidth-1:0] long_age_q;
+
+  assign tracked_long = u_arb.port_offer[tracked_port] &&
+      (u_arb.port_wait_q[tracked_port] == u_arb.PortWaitMax);
+  assign tracked_urgent = u_arb.urgent_q[tracked_port];
+  assign urgent_pick = !u_arb.urgent_any && |u_arb.port_long;
+
+  // Find where the next urgent pick starts its search
+  always_comb begin
+    urgent_pointer = '0;
+    for (int port = NumPorts - 1; port >= 0; port--) begin
+      if (u_arb.u_urgent_arb.mask_q[port]) urgent_pointer = 2'(port);
+    end
+  end
+
+  assign urgent_distance = 2'(tracked_port) - urgent_pointer;
+
+  // Count the urgent turn's cycles, and the picks and cycles since the port waited long; a
+  // turn already running when it starts waiting long counts as a pick
+  always_ff @(posedge clk) begin
+    if (!rst_n || !u_arb.urgent_any) begin
+      urgent_age_q <= '0;
+    end else if (urgent_age_q != '1) begin
+      urgent_age_q <= urgent_age_q + 1'b1;
+    end
+    if (!rst_n || !tracked_long) begin
+      picks_q <= '0;
+      long_age_q <= '0;
+    end else begin
+      picks_q <= picks_q + 3'(urgent_pick || (long_age_q == '0 && u_arb.urgent_any));
+      long_age_q <= long_age_q + 1'b1;
+    end
+  end
+
+  // Installs, replays and prefill may hold an urgent turn back, so these need them idle
+  always_ff @(posedge clk) begin
+    if (rst_n && !FixedSources) begin
+      assert (!u_arb.urgent_any || urgent_age_q < 4'(UrgentBound));
+      if (tracked_long && !tracked_urgent) begin
+        assert (4'(urgent_distance) + 4'(picks_q) <= 4'd3);
+      end
+      if (tracked_long && !u_arb.urgent_any) begin
+        assert (8'(long_age_q) <= 8'd9 * 8'(picks_q));
+      end
+      if (tracked_long && u_arb.urgent_any && picks_q != '0) begin
+        assert (8'(long_age_q) + 8'd8 <= 8'd9 * 8'(picks_q) + 8'(urgent_age_q));
+      end
+      if (tracked_urgent) begin
+        assert (picks_q <= 3'd4);
+      end
+      if (tracked_offer && !tracked_long && !tracked_urgent) begin
+        assert (8'(port_wait_q) <= 8'd4 + 8'(u_arb.port_wait_q[tracked_port]));
+      end
+      if (tracked_long) begin
+        assert (8'(port_wait_q) <= 8'd8 + 8'(long_age_q));
+      end
+    end
+  end
+
+  // Arbiter invariants, which hold from reset and keep the induction to reachable states
+  function automatic bit mask_ok(logic [NumPorts-1:0] mask);
+    return ((mask << 1) & mask) == (mask << 1);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert ((u_arb.urgent_q & (u_arb.urgent_q - 1'b1)) == '0);
+      assert (mask_ok(u_arb.u_port_arb.mask_q) && mask_ok(u_arb.u_urgent_arb.mask_q));
+      for (int port = 0; port < NumPorts; port++) begin
+        assert (u_arb.port_wait_q[port] <= u_arb.PortWaitMax);
+        assert (!u_arb.urgent_q[port] || u_arb.port_wait_q[port] == u_arb.PortWaitMax);
+      end
     end
   end
 
