@@ -62,22 +62,26 @@ on the copy and passes only if that proof reports FAIL. It is not part of CI.
    * - ``slot/port.sby``
      - ``lnd_tag_pipe_arb``
      - Full size, 8 sets
-     - k-induction, depth 16
+     - k-induction, depth 20
      - ``smtbmc yices``
-     - 29 s
+     - 235 s
    * - ``slot/contended.sby``
      - ``lnd_tag_pipe_arb``
      - Full size, 8 sets
-     - Known counterexample
+     - k-induction, depth 20
      - ``smtbmc yices``
-     - 6 s
+     - 34 s
 
 The times are those of one ``make formal`` run with ``FORMAL_JOBS=4``, which
 took 64 s in all on a machine heavily loaded by other work. An earlier run
 with ``FORMAL_JOBS=2`` took 93 s. ``make formal-faults`` with one job took
 86 s. The input queue's time is taken from a later ``make formal`` run with
 ``FORMAL_JOBS=4`` on the queue that reads write data from its slots, and its
-faults f04 and f08 failed their proof in 5 s and 6 s.
+faults f04 and f08 failed their proof in 5 s and 6 s. The times of
+``slot/port.sby`` and ``slot/contended.sby`` are from a later ``make formal``
+run with ``FORMAL_JOBS=1`` on the arbiter with urgent ports, which passed
+every proof in 752 s on a shared machine. ``make formal-faults`` then
+caught all nine faults with one job, f09 in 8 s.
 
 Epoch commit
 ------------
@@ -197,29 +201,60 @@ Port slot
 
 The same harness follows the request of one port, which stays offered
 unchanged until it issues, as the input queue presents it. A rewind that
-replaces it starts a new wait. The downstream answers in time: the port's
-response credit never falls while its request waits (only its own slots take
-that credit) and is short for at most 4 cycles in a row. Installs, replays and
-prefill are not offered, because they go ahead of every port by design and
-their number is bounded by the MSHRs and the prefill queue, not by the
-arbiter. No other source offers a slot in the followed request's bank while it
-waits. Under these conditions the request issues within 11 cycles of its offer
-(it waits at most 10). A bound of 9 fails with a counterexample, and 10 is
-left undecided by the induction.
+replaces it starts a new wait. The other port queues may withdraw their
+requests for a while, but each presents the same request until it is granted,
+unless it had a grant in the last three cycles, whose reject at S2 may rewind
+the queue. The downstream answers in time: the followed port's response credit
+never falls while its request waits (only its own slots take that credit) and
+is short for at most 4 cycles in a row. Installs, replays and prefill are not
+offered, because they go ahead of every port by design and their number is
+bounded by the MSHRs and the prefill queue, not by the arbiter. The walker may
+offer a slot in any set.
 
-Without the bank condition the bound does not hold, and
-``slot/contended.sby`` keeps a counterexample in which the followed request
-waits 11 cycles while other ports send slots, partial writes among them, to
-its bank. A bounded run of the same harness with a bound of 26 cycles also
-failed (depth 30, 171 s, not part of ``make formal``). Reasoning on the
-round-robin arbiter shows that the wait has no bound. Port 0 waits for set X,
-port 3 sends a full-line write to set X every other cycle, and port 1 sends a
-request to another set in the cycles between. While port 3's slot holds set X
-in S1, only port 1 is eligible, and its grant moves the pointer past port 0.
-In the next cycle ports 0 and 3 are both eligible, port 3 is ahead of the
-pointer and is granted, and its slot holds set X again. The pattern repeats,
-so a port can wait without bound behind a set that two other ports keep
-busy.
+The arbiter makes a port queue urgent once it has waited 4 cycles with credit,
+one queue at a time and in turn, as the slice notes describe. Two proofs bound
+the wait from the request's offer to its issue:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Other sources in the request's bank
+     - Bound
+     - Exact
+   * - ``slot/port.sby``
+     - None while it waits
+     - Issues within 13 cycles (waits at most 12)
+     - Yes, a bound of 12 fails with a counterexample
+   * - ``slot/contended.sby``
+     - Other ports send to its bank and its set, partial writes among them
+     - Issues within 44 cycles (waits at most 43)
+     - Not shown, a bounded run with a bound of 43 found no counterexample
+       to depth 50
+
+The contended bound is the sum of the steps of the rule. The request waits up
+to 4 cycles for credit and 4 more before it is urgent. Up to three other
+queues can take an urgent turn first (one already running and two in turn
+order), and each turn takes at most 9 cycles with its pick, because the
+partial writes to its set and bank that were granted before the turn drain
+within 6 cycles and an urgent walker can take one slot. The request's own turn
+takes at most 8 cycles. To let the induction close in a few steps, the harness
+adds these steps as assertions of their own (an urgent turn lasts fewer than 8
+cycles, at most three picks come before the followed port's, and the cycles
+waited are bounded by the picks) together with invariants of the arbiter
+state: at most one urgent port, wait counts no higher than 4, and
+round-robin masks that are contiguous. The proof shows every one of them
+along with the bound, and ``slot/port.sby`` checks them too. It runs to depth
+20 although 14 steps close the induction, because the counterexample of fault
+f09 is 15 steps long.
+
+Without the urgent rule the contended wait had no bound. Port 0 waits for set
+X, port 3 sends a full-line write to set X every other cycle, and port 1 sends
+a request to another set in the cycles between. While port 3's slot holds set
+X in S1, only port 1 is eligible, and its grant moves the pointer past port 0,
+so port 3 is granted ahead of port 0 whenever set X is free. Holding the other
+ports off the set alone is not enough either, because their partial writes to
+other sets of the bank hold the bank at S3 (fault f09).
 
 Checker assertions
 ------------------
@@ -246,8 +281,9 @@ Checker assertions
        oldest line of its ID, with its error
    * - Walk and port slots
      - ``lnd_tag_pipe_chk``: the walker waits fewer than 9 cycles, and a port
-       request with credit, with no install, replay or prefill offered and
-       no other candidate in its bank, waits fewer than 11 cycles
+       request with credit, with no install, replay or prefill offered, waits
+       fewer than 13 cycles if no other candidate is in its bank and fewer
+       than 44 cycles otherwise
 
 Planted faults
 --------------
@@ -294,6 +330,11 @@ Planted faults
      - Input queue
      - ``lnd_xbar_in_queue``: the data issue pointer of a half steps on every
        issue, reads included
+     - FAIL, caught
+   * - f09
+     - Port slot under contention
+     - ``lnd_tag_pipe_arb``: other ports' writes are held off the urgent
+       port's set only, not its bank
      - FAIL, caught
 
 The checker assertions were run against four of the faults, each on a copy,

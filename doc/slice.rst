@@ -58,6 +58,22 @@ slot for three cycles without a grant goes ahead of every other source. It
 therefore has one slot in four while the ports are busy, and every slot they
 leave.
 
+Round-robin alone does not bound a port's wait when other ports keep its set
+busy, because a port that is not eligible in its turn loses the turn. The
+arbiter therefore counts, for each port queue, the cycles in which it offers a
+request with enough response credit and is not granted. The count is cleared
+by a grant, so a request that a reject rewinds waits anew. A queue that has waited 4 such cycles
+may become urgent. One queue is urgent at a time, and the waiting queues take
+that turn in round-robin order. While a queue is urgent, the other queues'
+requests to its set and their writes to its bank are not eligible, and the
+urgent queue is granted ahead of the other queues whenever it is eligible (the
+grant also counts as its round-robin turn). Writes are held off the whole bank
+because a partial write holds its bank at S3. The urgent turn ends when the
+queue is granted or stops offering its request, a credit shortage included.
+Installs, replays, prefill and an urgent walker still go first. The set of the
+urgent queue is registered, so the compare sits beside the other set compares
+at S0. The bounds this gives are proved in :doc:`formal` (Port slot).
+
 Tables
 ~~~~~~
 
