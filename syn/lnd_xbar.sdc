@@ -7,11 +7,11 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Port budgets
 # The ports drive the request links from their link registers. The slices take the queue
 # heads into their input arbitration and return issue, commit and rewind from it, and drive
-# the response and write-ack links from their registers. The same fifth of the period as for
-# the block covers the wires and that logic on either side (input and output -max). A partner
-# flip-flop can launch as early as 30 ps after the edge at the fast corner (input -min), and
-# one that captures holds for 10 ps (output -min).
-set port_max_delay [expr {0.2 * $clock_period}]
+# the response and write-ack links from their registers. As in the slice constraints, the logic
+# outside gets 30% of the period on either side, because the slice's arbitration reads the
+# queue heads (input and output -max). A partner flip-flop can launch as early as 30 ps after
+# the edge at the fast corner (input -min), and one that captures holds for 10 ps (output -min).
+set port_max_delay [expr {0.3 * $clock_period}]
 set input_min_delay 30
 set output_min_delay 10
 
