@@ -285,9 +285,11 @@ requirements. These findings held.
        kept making progress.
      - medium
      - The guarantee is stated in the specification (Progress under load)
-       and measured.
-     - Top test ``top_fairness``; slot proofs ``walk`` and ``port``
-       (``make formal``), and the counterexample ``contended``
+       and measured. A port request waiting on a set that other ports keep
+       busy now becomes urgent and holds them off that set, which bounds its
+       wait.
+     - Top tests ``top_fairness`` and ``top_set_contention``; slot proofs
+       ``walk``, ``port`` and ``contended`` (``make formal``)
 
 Review of the walk, prefill and replay rules
 --------------------------------------------

@@ -599,7 +599,12 @@ Progress under load
 -------------------
 
 Every line request completes. Each slice takes the line requests of its four
-input queues in turn among those that can issue. A request refused because
+input queues in turn among those that can issue. A queue whose request has
+waited four cycles with response credit becomes urgent, one queue at a time:
+the other ports' requests to its set and their writes to its bank are held
+back until it issues. With no install, replay or prefill waiting in the slice,
+a port request with response credit therefore issues within 44 cycles,
+whatever the other ports send. A request refused because
 no MSHR or eviction buffer entry is free keeps the next one that frees for
 itself, so the other ports cannot take every free entry ahead of it. A port
 that holds RREADY low delays only its own reads: once its response queues in
