@@ -212,11 +212,12 @@ maximum and a minimum delay, with the reason for each budget in the file.
      - Value
    * - Clock
      - ``clk``, 2,604 ps
-   * - Input and output maximum delay, block, port front end and crossbar
+   * - Input and output maximum delay, block and port front end
      - 20% of the period
-   * - Input and output maximum delay, slice
-     - 30% of the period, for the crossbar logic on the far side of its
-       links. The layout gives the crossbar 30% as well
+   * - Input and output maximum delay, slice and crossbar
+     - 30% of the period, for the crossbar logic on the far side of the
+       slice's links and the slice's arbitration behind the crossbar's queue
+       heads
    * - Input minimum delay
      - 30 ps
    * - Output minimum delay
@@ -234,7 +235,9 @@ change the budgets and time the block again.
 constraints ``syn/pnr/constraint.sdc`` and the settings
 ``syn/pnr/config.mk``: partition control with the maintenance and stash
 engines (``syn/pnr/lnd_ctrl_unit.sv``), one port, the crossbar and one slice.
-Each layout must have every net routed, no router DRC violation and no
+Up to the clock tree the port delays of a unit refer to an ideal clock.
+From the clock tree on they refer to the clock at the unit's median
+flip-flop, because the partners sit on the same tree. Each layout must have every net routed, no router DRC violation and no
 negative setup or hold slack at the slow and fast corners, and its routed
 netlist must be proved equal to its RTL. The block's netlist at 16 sets then
 runs the reset test from unknown state and one top-level test in
