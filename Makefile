@@ -19,21 +19,34 @@ VERILATOR_LINT := verilator -Wall --lint-only -Wno-UNUSEDPARAM -f rtl/macros.f
 SLANG_LINT := slang -Weverything -Werror -Wno-unused-package-parameter \
   -Wno-unused-but-set-variable -Wno-unused-subroutine -f rtl/macros.f
 
-.PHONY: all lint test coverage elab format model mutants synth pnr clean formal formal-faults
+.PHONY: all lint $(LINT_CHECKS) test coverage elab format model mutants synth pnr clean formal formal-faults
 
 all: lint test elab
 
+# The four lint checks run side by side, each with its output kept together
+LINT_CHECKS := lint-verilator-1024 lint-verilator-16 lint-slang lint-format
+
 lint:
-	@echo "lint: Verilator -Wall on $(TOP) at 1024 and 16 sets"
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(LINT_CHECKS)
+	@echo "lint: passed"
+
+lint-verilator-1024:
+	@echo "lint: Verilator -Wall on $(TOP) at 1024 sets"
 	$(VERILATOR_LINT) --top-module $(TOP) -f $(RTL_FILES)
+
+lint-verilator-16:
+	@echo "lint: Verilator -Wall on $(TOP) at 16 sets"
 	$(VERILATOR_LINT) --top-module $(TOP) -f $(RTL_FILES) -GSetsPerSlice=16
+
+lint-slang:
 	@echo "lint: slang on $(TOP)"
 	$(SLANG_LINT) --top $(TOP) -f $(RTL_FILES)
+
+lint-format:
 	@echo "lint: Verible formatting of the RTL and testbench"
 	@for file in $(shell git ls-files 'rtl/*.sv' 'dv/*.sv'); do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; exit 1; }; \
 	done
-	@echo "lint: passed"
 
 format:
 	verible-verilog-format --inplace $(shell git ls-files 'rtl/*.sv' 'dv/*.sv')

@@ -28,6 +28,30 @@ LOG_TAIL = 4 << 20
 # Models whose build alone outlasts every unit model together
 LARGE_TOPS = ("tb_top", "tb_slice", "tb_bfm_loop")
 
+# Testbenches by measured coverage build time, longest first. Starting the long builds first keeps
+# every job busy to the end, because the short unit builds then fill the gaps. The simulator's
+# tests follow the same order, because the large testbenches also run longest there.
+BUILD_ORDER = (
+    "tb_top",
+    "tb_slice",
+    "tb_bfm_loop",
+    "tb_xbar",
+    "lnd_maint_walk_tb",
+    "lnd_maint_tb",
+    "lnd_mshr_replay_tb",
+    "lnd_stash_tb",
+    "tb_port",
+    "lnd_evict_tb",
+    "tb_ref_model",
+    "tb_part_ctrl",
+    "lnd_data_array_tb",
+    "tb_part_count",
+    "lnd_secded_tb",
+)
+
+# Coverage is measured on rtl/ only, so the testbench sources are built uninstrumented
+COVERAGE_CONFIG = ROOT / "dv" / "coverage" / "verilator.vlt"
+
 # C++ optimization of the Verilator models, chosen by measured build and run time
 OPT_FAST = "-O1"
 OPT_SLOW = "-O0"
@@ -63,6 +87,18 @@ def parse_list(path):
                 )
             )
     return tests
+
+
+def build_rank(test):
+    """Sort key of a model's build: its testbench's place in BUILD_ORDER, larger sizes first."""
+    top = test["top"]
+    rank = BUILD_ORDER.index(top) if top in BUILD_ORDER else len(BUILD_ORDER)
+    sets = 0
+    for param in test["params"]:
+        name, _, value = param.partition("=")
+        if name == "SetsPerSlice" and value.isdigit():
+            sets = int(value)
+    return rank, -sets
 
 
 def build_key(test):
@@ -164,7 +200,7 @@ def verilator_build(key, test, out_dir, jobs, coverage):
         test["filelist"],
     ]
     if coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
+        cmd += ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
     cmd += [f"-G{p}" for p in test["params"]]
     code, secs, cpu = run(cmd, build_dir / "build.log", int(os.environ.get("BUILD_TIMEOUT", "3600")))
     return code, secs, cpu, build_dir
@@ -272,14 +308,16 @@ def main():
         futures = []
         if args.tool == "sim":
             print(f"running {len(tests)} tests in the simulator on {args.jobs} jobs", flush=True)
-            for test in tests:
+
+            # Start the large testbenches' tests first, so that short unit tests fill the end
+            for test in sorted(tests, key=build_rank):
                 futures.append(pool.submit(run_test, test, out_dir, None, sim_cmd))
                 futures[-1].add_done_callback(report)
         else:
             groups = {}
             for test in tests:
                 groups.setdefault(build_key(test), []).append(test)
-            order = sorted(groups, key=lambda k: groups[k][0]["top"] not in LARGE_TOPS)
+            order = sorted(groups, key=lambda k: build_rank(groups[k][0]))
             print(
                 f"building {len(groups)} Verilator models for {len(tests)} tests"
                 f" on {args.jobs} jobs{' with coverage' if args.coverage else ''}",
