@@ -160,6 +160,7 @@ task automatic test_set_contention();
   logic [AddrWidth-1:0] other_banks[$];
   logic [AddrWidth-1:0] same_bank[$];
   logic [AddrWidth-1:0] warm[$];
+  logic [AddrWidth-1:0] others[$];
   contention_pattern_t patterns[$];
   longint window;
   longint worst;
@@ -205,8 +206,11 @@ task automatic test_set_contention();
   worst_all = 0;
   worst_name = "";
   foreach (patterns[index]) begin
-    contention_phase(patterns[index], contended, first_writes, second_writes,
-                     patterns[index].other_same_bank ? same_bank : other_banks, window, worst);
+    // Pick the other sets before the call, because Verilator cannot type a conditional on queues
+    if (patterns[index].other_same_bank) others = same_bank;
+    else others = other_banks;
+    contention_phase(patterns[index], contended, first_writes, second_writes, others, window,
+                     worst);
     if (worst > worst_all) begin
       worst_all  = worst;
       worst_name = patterns[index].name;
