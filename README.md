@@ -5,6 +5,8 @@ sits between the SoC interconnect and the DRAM controller and serves the image
 signal processor, two NPU DMA ports and the CPU cluster through four 256-bit
 AXI4 slave ports. Every DRAM access passes through it, so it needs no snooping.
 
+This is release 1.0. The `VERSION` register reads `0x00010000`.
+
 ```
   AXI4 slave x4          +-----------+  request links  +-----------------------------+  AXI4 master x4
  ------------------------| lnd_port  |==+=============>| lnd_slice x4                |---------------->
@@ -49,6 +51,9 @@ AXI4 slave ports. Every DRAM access passes through it, so it needs no snooping.
 - Every write merged into an MSHR is acknowledged when the MSHR installs its
   line, and only reads take replay slots. While an MSHR replays, only the
   ports with a read waiting in it are held off its line.
+- A port request that has waited four cycles for its slice's pipeline becomes
+  urgent and holds the other ports off its set, so it issues within a bounded
+  time whatever the other ports send.
 
 ## Using it
 
