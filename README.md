@@ -117,24 +117,49 @@ of a test's output, and m29 run again alone on this commit was killed.
 ## Measured results
 
 Each figure below was printed by a test of `make test` (test name in
-parentheses) or by `make synth`, on the RTL of this commit.
+parentheses) in the final `.ci/run` on the RTL of this release, or by the
+make target named in its row.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Unloaded read-hit latency, AR handshake to first R beat, 32 and 64 bytes | at most 14 cycles | 11 cycles at 16 and 1024 sets (`top_latency`, `top_latency_1024`) | `make test` |
-| Line lookups per cycle, uniform random single-beat hits on all four ports, no backpressure | at least 3.6 | 3.827 (`top_throughput`) | `make test` |
-| Longest address-handshake wait across 13 commits under hit traffic | at most 16 cycles | 10 cycles (`top_commit_traffic`) | `make test` |
+| Line lookups per cycle, uniform random single-beat hits on all four ports, no backpressure | at least 3.6 | 3.829 (`top_throughput`) | `make test` |
+| Longest address-handshake wait across 14 commits under hit traffic | at most 16 cycles | 11 cycles (`top_commit_traffic`) | `make test` |
 | Flush of one partition with every slice idle, 1024 sets, no dirty lines, command to done | at most 1,200 cycles | 1,034 cycles (`top_maint_perf`) | `make test` |
-| Flush of a partition of four dirty ways (16,384 write-backs), 1024 sets | at most 1,200 cycles plus the write-back drain | 19,170 cycles, of which 19,153 are the drain from the first AW to the last B (`top_maint_perf`) | `make test` |
-| Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 3.008 against 3.832 lines per cycle, 0.785 (`top_maint_perf`) | `make test` |
+| Flush of a partition of four dirty ways (16,384 write-backs), 1024 sets | at most 1,200 cycles plus the write-back drain | 19,043 cycles, of which 19,026 are the drain from the first AW to the last B (`top_maint_perf`) | `make test` |
+| Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 3.003 against 3.828 lines per cycle, 0.785 (`top_maint_perf`) | `make test` |
 | Write-back rate of a flush, 16 dirty lines per set, every slot taken, 60-cycle entry hold | reported | 0.492 lines per cycle per slice, against 0.516 that the eviction buffer retires (`maint_walk_rate`) | `make test` |
 | Prefill lines per cycle, memory latency 60 to 200 cycles | reported | 0.205 (0.415 at 60 cycles, 0.147 at 200) (`top_prefill_rate`) | `make test` |
-| Lines per cycle of ports 1 to 3 with random misses while port 0 holds RREADY low | reported | 0.686, against 0.695 without the hold (`top_rready_hold`) | `make test` |
-| Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 59.3%, 67.2%, 138.0% and 135.6% of the mean, worst address wait 510 cycles (`top_fairness`) | `make test` |
-| Worst setup slack of one slice at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | +16.4 ps | `make synth SYNTH_TOP=lnd_slice` |
-| Worst setup slack of one port, same conditions | at least 0 | +236 ps | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
-| Worst setup slack of the crossbar, same conditions | at least 0 | +548 ps, 239,045 cells and 65,228 flops (322,425 and 85,964 before its write data was read from the slots) | `make synth SYNTH_TOP=lnd_xbar SYNTH_PARAMS=` |
-| Worst setup slack of the whole block at 1024 sets, same conditions | at least 0 | -129.9 ps on the latest run, in the eviction buffer's same-line order chain, and -98.3 ps on the run before. Best +97.3 ps, before the MSHR changes. By the layout estimate -0.1 ps. See `syn/README.rst` | `make synth` |
+| Lines per cycle of ports 1 to 3 with random misses while port 0 holds RREADY low | reported | 0.659, against 0.656 without the hold (`top_rready_hold`) | `make test` |
+| Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 61.5%, 65.4%, 137.3% and 135.8% of the mean, worst address wait 376 cycles (`top_fairness`) | `make test` |
+| Worst read time of a port whose set two other ports keep busy, AR handshake to last R beat, eight patterns | at most 256 cycles (the test's own bound) | 23 cycles (`top_set_contention`) | `make test` |
+| Time that six more merged writes per MSHR add to the worst read replay, all 32 MSHRs of a slice | reported | 160 cycles (530 against 370 from AR to first R) (`top_replay_wait`) | `make test` |
+| Worst setup slack of the whole block at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | +52.5 ps, total negative slack 0, layout estimate +13 ps (1,142,281 cells, 1,000 RAM macros) | `make synth` |
+| Worst setup slack of one slice at 1024 sets, same conditions | at least 0 | -64.8 ps, layout estimate +12 ps (see known issues) | `make synth SYNTH_TOP=lnd_slice` |
+| Worst setup slack of the crossbar, same conditions | at least 0 | +454.2 ps, layout estimate +2 ps | `make synth SYNTH_TOP=lnd_xbar SYNTH_PARAMS=` |
+| Worst setup slack of one port, same conditions | at least 0 | +236 ps, taken before this release's last changes, none of which was in the port | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
+
+## Layout results
+
+`make pnr` lays out the block unit by unit at 16 sets per slice, where the
+data array columns still use RAM macros (`syn/README.rst`, Layout). Each unit
+below was run by its own target `make pnr-<unit>` on the RTL and settings of
+this release. The routed netlist of every unit was proved equal to its RTL by
+the equivalence checker, with the macros compared at their pins.
+
+| Unit | Cells | Macros | Area (um²) | Utilization | WC setup / hold | BC setup / hold | Router DRC | Flow time |
+|---|---|---|---|---|---|---|---|---|
+| Partition control with engines | 12,771 | 0 | 1,712 | 45.4% | +220.3 / +46.8 ps | +928.7 / +36.1 ps | 0 | 1.3 min |
+| Port | 38,334 | 4 | 6,451 | 43.1% | +995.0 / +55.5 ps | +1,503.0 / +33.5 ps | 0 | 4.2 min |
+| Crossbar | 296,600 | 96 | 49,289 | 43.6% | +831.5 / +25.3 ps | +934.8 / +29.4 ps | 0 | 13.7 min |
+| Slice, 16 sets | 266,159 | 110 | 44,369 | 42.8% | +313.8 / +49.1 ps | +679.4 / +15.3 ps | 0 | 9.5 min |
+
+The gate-level steps of `make pnr` synthesized the whole block at 16 sets
+(1,261,994 cells). Started from unknown values, the netlist left reset with
+every AXI valid and ready signal, PREADY, PSLVERR and the interrupt known in
+all 130 cycles checked (`tb_gate_reset`, 3 checks passed). The top-level
+`random` test with 40 bursts per port then passed on the netlist, with 1,327
+reads checked against the reference model and no error (8 checks passed).
 
 ## Verification results
 
