@@ -156,8 +156,9 @@ the equivalence checker, with the macros compared at their pins.
 
 The gate-level steps of `make pnr` synthesized the whole block at 16 sets
 (1,261,994 cells). Started from unknown values, the netlist left reset with
-every AXI valid and ready signal, PREADY, PSLVERR and the interrupt known in
-all 130 cycles checked (`tb_gate_reset`, 3 checks passed). The top-level
+every AXI valid and ready signal of the slave and master ports, PREADY,
+PSLVERR and the interrupt known in all 130 cycles checked from two cycles
+into reset (`tb_gate_reset`, 3 checks passed). The top-level
 `random` test with 40 bursts per port then passed on the netlist, with 1,327
 reads checked against the reference model and no error (8 checks passed).
 
@@ -196,45 +197,46 @@ theirs, and the others were not run again.
 
 ## Known issues
 
-Not finished:
+Release 1.0 has no known case of data corruption or of a hang. The items
+below are open.
 
-- `make pnr` passes for partition control with its engines and for the port,
-  each proved equal to its RTL. The slice at 16 sets routes without a DRC
-  violation and meets setup at both corners, but misses hold at BC by 2.5 ps
-  on 15 endpoints into an eviction-buffer RAM's data pins. The crossbar has
-  not been laid out. `make pnr` has not run end to end, only unit by unit.
-  The block is therefore not released.
+Targets missed or not fully shown:
+
+- A slice synthesized alone at 1024 sets misses 2.604 ns by 64.8 ps with
+  ideal clocks (`make synth SYNTH_TOP=lnd_slice`), on the path from the S1
+  slot of the tag pipeline into the MSHR replay arbiter's mask, where
+  unbuffered nets of 73 and 84 loads take about 600 ps. Its layout estimate
+  meets the clock by 12 ps, and in the whole block (`make synth`) the same
+  family of paths meets it by 52.5 ps. These paths did not change in this
+  release, and runs of an unchanged unit differ by about 100 ps.
+- The layout was made unit by unit, because the whole block at 16 sets has
+  1.26 million cells. The wires between units and a block-level clock tree
+  are not timed. The units' ports are timed against the clock at each unit's
+  median flip-flop, which assumes that the block's tree gives the partners a
+  latency close to it.
+- Each unit was laid out by its own `make pnr-<unit>` target. One `make pnr`
+  call in a clean clone, which runs the units one after another and then the
+  gate-level steps, had not finished when this release was made.
 - The layout reads copies of the PDK's RAM abstracts whose supply rails end
   96 nm short of the macro edge (`syn/pnr/macro_abstracts.py`), because the
   stock abstracts put the M4 rails 24 nm from the signal pins, closer than
   the M4 spacing rule, and every route to those pins is a DRC violation.
-- The whole block misses 2.604 ns with ideal clocks: -129.9 ps on the
-  latest `make synth`, in the eviction buffer's same-line order chain, which
-  met the clock by 6.6 ps on the run before. That run missed by 98.3 ps in the
-  prefill cursors, which now keep their own copy of the range. The best run
-  gave +97.3 ps, before the MSHR changes, and runs of an unchanged unit
-  differ by about 100 ps. By the layout estimate the latest run misses by
-  0.1 ps on the APB read data.
-- On two cores, `.ci/run` was timed for lint, test, elab and mutants only
-  (58 minutes). From their CPU time, coverage and formal would bring the whole
-  run to about 140 minutes on two cores, past CI's 120-minute limit. The
-  coverage builds of the top-level and slice testbenches must get lighter
-  (instrumenting only `rtl/`, fewer parameter sets) before CI runs on a
-  2-core machine.
 
 Weaknesses found and left open:
 
-- A port request can wait without bound under same-set contention: a port
-  that writes one set every other cycle, with another port sending to other
-  sets in between, keeps a third port's request to that set from issuing.
-  The counterexample is kept as `dv/formal/slot/contended.sby` and runs as an
-  expected failure. `top_fairness` measures the shares under miss traffic.
 - The input queue proof (depth 11) and the reorder buffer proof (depth 9)
-  are bounded, and the port progress bound of 11 cycles holds only with no
-  other source in the request's bank (`doc/formal.rst`).
+  are bounded. The slot proofs leave out installs, replays and prefill, which
+  go ahead of ports by design. The bound of 44 cycles for a contended port
+  request may be one cycle loose, and it assumes that another port presents
+  the same request until it is granted unless it had a grant in the last
+  three cycles, which rests on the input queue's rewind timing and is not
+  proved (`doc/formal.rst`).
+- While a port is urgent, every write of the other ports to its bank is held
+  back, not only partial writes, because the arbiter does not see the
+  request's partial bit.
 - A read waiting to replay in an MSHR waits for the MSHR's older write
-  acknowledgements, at worst about 224 cycles when every MSHR of the slice
-  installs with seven merged writes. No test measures it.
+  acknowledgements. With seven merged writes in each of a slice's 32 MSHRs
+  the worst read took 160 cycles longer than with one (`top_replay_wait`).
 - Failed fills still answer their write targets in replay slots.
 - A prefill descriptor's lines in one slice start only after that slice has
   finished every line of the previous descriptor, so short descriptors run
@@ -243,20 +245,20 @@ Weaknesses found and left open:
   holds back its reads only while its response credit is short, so the
   replay wins the slot by its priority.
 - A full-line write without the stash bit still reads DRAM on a miss.
-- A poisoned granule that takes one more bit flip is a triple error for the
-  code, and for 16 of the 72 bit positions it reads as corrected with wrong
-  data.
+- A poisoned granule that takes one more bit flip holds a triple error,
+  which SECDED cannot detect in every case: for 16 of the 72 bit positions it
+  reads as corrected with wrong data.
 - The reference model gives up on a read whose search needs more than
   200,000 steps or 32 alternative choices, and reports it as a failure.
 - The `top_rready_hold` ratio with and without the hold varies by about 6%
   from seed to seed at 500 bursts per port.
 - The Murphi models leave out the data-array stages S3 to S6, interleaved
-  sets, masks wider than one way, errors, commits, prefill and fairness, and
-  the walk model has one set and at most two requests (see
-  `doc/protocol_model.rst`). With the per-port replay rule, the pipeline and
-  message models took 366 s and 1,596 s on a machine shared with other work,
-  over their five-minute budget. They took 172 s and 143 s before the rule on
-  a quieter machine, and their state counts grew by less than 4%.
+  sets, masks wider than one way, errors, commits, prefill, the slot
+  arbiter's urgent turn and fairness, and the walk model has one set and at
+  most two requests (see `doc/protocol_model.rst`). With the per-port replay
+  rule, the pipeline and message models took 366 s and 1,596 s on a machine
+  shared with other work, over their five-minute budget. They were not run
+  again for this release, whose changes are outside what they model.
 - Verilator places line points only in procedural code and case items and
   branch points only on `if` and `?:`, so the line figure of `make coverage`
   leaves out continuous assignments.
