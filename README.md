@@ -164,24 +164,26 @@ reads checked against the reference model and no error (8 checks passed).
 
 ## Verification results
 
-`make coverage` measured 99.4% of the lines (1,305 of 1,313) and 99.9% of the
-branches (825 of 826) of the shipped RTL, with 44 points excluded by four
+`make coverage` measured 99.4% of the lines (1,334 of 1,342) and 99.9% of the
+branches (841 of 842) of the shipped RTL, with 44 points excluded by four
 exclusions, and every one of the 67 cover points of the test plan was hit.
 Verilator counts lines in procedural code only, so continuous assignments are
 not in the line figure.
 
-`make formal` proved the properties below (`doc/formal.rst`). Each proof
-failed on its planted fault in `make formal-faults` or in the MSHR and
-eviction fault tables.
+`make formal` proved the properties below (`doc/formal.rst`), with the
+times of the final `.ci/run`, four proofs at a time. Each proof failed on its
+planted fault in `make formal-faults` or in the MSHR and eviction fault
+tables.
 
 | Proof | Kind | Time |
 |---|---|---|
-| Epoch commit: masks change together, from the armed shadow set, on a commit only; every request carries the mask of its address handshake | unbounded (PDR) | 44 s |
-| MSHR hazards: one MSHR per line, no second allocation, no merge after the install slot, victim guard, every merged write acknowledged once, only ports without a read target hit a replaying line | k-induction, depth 14, and BMC | 150 s and 13 s |
-| Eviction buffer: no DRAM read before B, forwarded data, same-line AW order, no retirement during a copy | unbounded (PDR), four tasks | 12 to 45 s |
-| Crossbar input queue: every request delivered once, in order, whole, through issue, commit and rewind | bounded, depth 11 | 10 s |
-| Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 19 s |
-| Walk slot granted within 9 cycles; port request issued within 11 cycles with no other source in its bank | k-induction, depth 16 | 3 s and 8 s |
+| Epoch commit: masks change together, from the armed shadow set, on a commit only; every request carries the mask of its address handshake | unbounded (PDR) | 50 s |
+| MSHR hazards: one MSHR per line, no second allocation, no merge after the install slot, victim guard, every merged write acknowledged once, only ports without a read target hit a replaying line | k-induction, depth 14, and BMC | 269 s and 21 s |
+| Eviction buffer: no DRAM read before B, forwarded data, same-line AW order, no retirement during a copy | unbounded (PDR), four tasks | 4 to 51 s |
+| Crossbar input queue: every request delivered once, in order, whole, through issue, commit and rewind | bounded, depth 11 | 18 s |
+| Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 39 s |
+| Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 7 s and 260 s |
+| Port request issued within 44 cycles while other ports send to its set and bank | k-induction, depth 20 | 39 s |
 
 `make mutants` killed 35 of its 37 rows. m18 and m35 survive and are proved
 equivalent (`dv/mutants/README.rst`). `make test` ran 106 tests without a failure, and `make coverage`
