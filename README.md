@@ -185,9 +185,9 @@ tables.
 | Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 7 s and 260 s |
 | Port request issued within 44 cycles while other ports send to its set and bank | k-induction, depth 20 | 39 s |
 
-`make mutants` killed 35 of its 37 rows. m18 and m35 survive and are proved
-equivalent (`dv/mutants/README.rst`). `make test` ran 106 tests without a failure, and `make coverage`
-ran 94 under Verilator without a failure.
+In the final `.ci/run`, `make mutants` killed 35 of its 37 rows, and m18 and
+m35 survive and are proved equivalent (`dv/mutants/README.rst`). `make test`
+ran 108 tests and `make coverage` 77 under Verilator, without a failure.
 
 The protocol models (`make model`) explore 1,112,175 states (message
 model), 5,402,803 states (pipeline model) and 3,868,617 and 3,978,229 states
