@@ -68,10 +68,10 @@ by default).
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` at 1024 and 16 sets, slang `-Weverything`, and the Verible formatting check |
-| `make test` | Every `sim` and `both` test of `dv/tests.list`, under the simulator |
+| `make lint` | Verilator `-Wall` at 1024 and 16 sets, slang `-Weverything`, and the Verible formatting check, side by side |
+| `make test` | Every `sim` and `both` test of `dv/tests.list`, under the simulator, the top-level and slice tests first |
 | `make elab` | Elaborates the block and refuses latches, loops, and undriven or multiply driven nets |
-| `make coverage` | Every `both` and `vlt` test under Verilator, one coverage build per testbench and parameter set, then line and branch coverage of the shipped RTL against 90% each (`dv/coverage/report.py`, exclusions with their reasons in `dv/coverage/exclusions`) and the test plan's cover points (`dv/coverage/check_points.py`) |
+| `make coverage` | Every `both` and `vlt` test under Verilator, one coverage build per testbench and parameter set, the longest builds first, then line and branch coverage of the shipped RTL against 90% each (`dv/coverage/report.py`, exclusions with their reasons in `dv/coverage/exclusions`) and the test plan's cover points (`dv/coverage/check_points.py`) |
 | `make formal` | The SymbiYosys proofs of `dv/formal` (`doc/formal.rst`). `make formal-faults` shows that each proof fails on its planted fault |
 | `make mutants` | Runs the planted faults of `dv/mutants/mutants.tsv`. These are deliberate test bugs, each applied to a copy |
 | `make synth` | Synthesizes the block at full size at the ASAP7 slow corner (`SYNTH_TOP=lnd_slice` for one slice) |
@@ -81,28 +81,46 @@ by default).
 The tools each step uses, and their versions, are listed in
 `tools/README.rst`.
 
-`.ci/run` was timed on a clean clone with an empty HOME on this 8-core
-machine, once on 6 of its cores (`taskset -c 2-7`, `JOBS=6`) and once on the
-other two (`taskset -c 0,1`, `JOBS=2`, lint, test, elab and mutants only),
-both at the same time and beside a synthesis run, so the figures are upper
-bounds. The 2-core run was taken a few commits earlier, before the
-reference-model and mutant-table fixes that its two failures called for.
+The tools column of `dv/tests.list` says where each test runs, and every
+test runs in CI at least once. Most tests run twice, once under the
+simulator in `make test` and once under Verilator in `make coverage`. The
+slice tests, the crossbar sizes of `xbar_odd` and `xbar_one_slot`, and the
+walk tests `maint_walk_1024`, `maint_walk_rate` and `maint_walk_queue2` run
+under the simulator only, with all their checks, so that CI fits its two
+hours on a 2-core machine. Their Verilator builds and runs took more than a
+third of the coverage step's CPU time in the 6-core run below. Without them,
+line and branch coverage and the cover points still meet their targets. Note
+that the multi-row read path of the RAM wrapper (two lines and two branches
+of `rtl/common/lnd_ram_1r1w.sv`) is then no longer measured, because only
+the slice testbench's 1024-set slice instantiates it in a Verilator model.
 
-| Step | 6 cores, wall min | 6 cores, CPU min | 2 cores, wall min |
-|---|---|---|---|
-| `make lint` | 2.3 | 2.3 | 7.4 |
-| `make test` | 18.2 | 93.6 | 32.1 |
-| `make elab` | 0.0 | 0.0 | 0.1 |
-| `make coverage` | 28.2 | 149.0 | not run |
-| `make formal` | 3.0 | 6.1 | not run |
-| `make mutants` | 8.7 | 46.7 | 18.4 |
-| lint, test, elab and mutants | 29.2 | 142.6 | 58.0 |
-| all steps | 60.4 | 297.7 | not run |
+The coverage builds instrument `rtl/` only. `dv/coverage/verilator.vlt`
+turns coverage off for the testbenches, models and checkers, and leaves the
+covergroups of `dv/cov` on. On the crossbar model this cut the build's CPU
+time by a fifth (185 against 230 seconds) and left every point of the RTL
+and its hit or miss unchanged.
 
-Most of the coverage step is the Verilator build of the top-level testbench
-(24 minutes) and of the slice testbench (15 minutes). From its CPU time, the
-coverage step would take about 75 minutes on two cores, and the whole run
-about 140.
+`.ci/run` was timed on a clean clone with an empty HOME on two cores of this
+8-core machine (`taskset -c 0,1`, `JOBS=2`), with the tests split as above
+except that `maint_walk_queue2` still ran in both simulators. Other runs
+shared the machine, at a load of up to 56 on its eight cores, so the figures
+are upper bounds. The 6-core figures are from an earlier commit, before the
+split, when every test of the table ran in both simulators.
+
+| Step | 6 cores, wall min | 6 cores, CPU min | 2 cores, wall min | 2 cores, CPU min |
+|---|---|---|---|---|
+| `make lint` | 2.3 | 2.3 | 1.4 | 2.3 |
+| `make test` | 18.2 | 93.6 | 27.1 | 53.9 |
+| `make elab` | 0.0 | 0.0 | 0.0 | 0.0 |
+| `make coverage` | 28.2 | 149.0 | 66.9 | 108.7 |
+| `make formal` | 3.0 | 6.1 | 5.1 | 7.3 |
+| `make mutants` | 8.7 | 46.7 | 16.9 | 33.2 |
+| all steps | 60.4 | 297.7 | 117.4 | 205.4 |
+
+On two cores the Verilator build of the top-level testbench is the longest
+path of the coverage step. It took 43 minutes (33 CPU minutes), and its 53
+tests can only start after it. The walk model with a 2-entry queue took 12
+CPU minutes to build, which is why it now runs in the simulator only.
 
 In the 6-core run mutant m29 ended as an error, not a kill. Its test printed
 15 GB of error messages before the watchdog ended it, and the runner ran out
@@ -185,12 +203,11 @@ Not finished:
   gave +97.3 ps, before the MSHR changes, and runs of an unchanged unit
   differ by about 100 ps. By the layout estimate the latest run misses by
   0.1 ps on the APB read data.
-- On two cores, `.ci/run` was timed for lint, test, elab and mutants only
-  (58 minutes). From their CPU time, coverage and formal would bring the whole
-  run to about 140 minutes on two cores, past CI's 120-minute limit. The
-  coverage builds of the top-level and slice testbenches must get lighter
-  (instrumenting only `rtl/`, fewer parameter sets) before CI runs on a
-  2-core machine.
+- On two cores of a shared machine, `.ci/run` took 117.4 minutes
+  (205.4 CPU minutes), against CI's limit of 120. The coverage step
+  takes 67 of them, 43 of which are the Verilator build of the top-level
+  testbench, so a loaded 2-core machine leaves little margin. The run on
+  eight cores has not been timed since the tests were split.
 
 Weaknesses found and left open:
 
