@@ -9,10 +9,14 @@ with assertions on, on a fixed seed, and prints its progress and a closing
 ``N passed, N failed`` line. The tests are listed in ``dv/tests.list``.
 ``make test`` runs every test marked ``sim`` or ``both`` under the
 simulator, and ``make coverage`` runs every test marked ``both`` or ``vlt``
-under Verilator 5.052. Unit tests and most 16-set top-level tests are
-marked ``both``. The 1024-set top-level tests, ``top_reset_release`` and three
-16-set top-level tests run under the simulator only, and the ``_rand`` copies
-of those three run under Verilator only, from a random state.
+under Verilator 5.052. Most unit tests and most 16-set top-level tests are
+marked ``both``. The slice tests, ``xbar_odd``, ``xbar_one_slot``,
+``maint_walk_1024``, ``maint_walk_rate`` and ``maint_walk_queue2`` run under
+the simulator only, to keep CI within its time on two cores, and line and
+branch coverage and the cover points stay met without them. The 1024-set
+top-level tests, ``top_reset_release`` and several 16-set top-level tests
+run under the simulator only, and the ``_rand`` copies of three of them run
+under Verilator only, from a random state.
 
 Invariants are concurrent assertions in checker modules (``dv/chk``), bound
 into every testbench that holds the unit. They cover every handshake and

@@ -106,8 +106,10 @@ time by a fifth (185 against 230 seconds) and left every point of the RTL
 and its hit or miss unchanged.
 
 `.ci/run` was timed twice on clean clones with an empty HOME on this 8-core
-machine. The final run took the release commit on all eight cores, beside a
-layout run of three threads and the 2-core run. The 2-core run
+machine. The final run took all eight cores, beside a layout run of three threads and
+the 2-core run, on a commit that differs from this release only in its
+documents and in `maint_walk_queue2`, which then still ran in both
+simulators. The 2-core run
 (`taskset -c 0,1`, `JOBS=2`) took a commit a few changes earlier, with the
 tests split as above except that `maint_walk_queue2` still ran in both
 simulators. Other runs shared the machine, at a load of up to 56 on its
@@ -159,17 +161,20 @@ make target named in its row.
 ## Layout results
 
 `make pnr` lays out the block unit by unit at 16 sets per slice, where the
-data array columns still use RAM macros (`syn/README.rst`, Layout). Each unit
-below was run by its own target `make pnr-<unit>` on the RTL and settings of
-this release. The routed netlist of every unit was proved equal to its RTL by
+data array columns still use RAM macros (`syn/README.rst`, Layout). One
+`make -k pnr PNR_THREADS=3` call in a clean clone of the release RTL and
+settings passed every unit and both gate-level steps in 73 minutes, on a
+machine shared with a CI run. Its figures below equal those of each unit's
+own earlier run (`make pnr-<unit>`), and its flow times are those of that
+call. The routed netlist of every unit was proved equal to its RTL by
 the equivalence checker, with the macros compared at their pins.
 
 | Unit | Cells | Macros | Area (um²) | Utilization | WC setup / hold | BC setup / hold | Router DRC | Flow time |
 |---|---|---|---|---|---|---|---|---|
-| Partition control with engines | 12,771 | 0 | 1,712 | 45.4% | +220.3 / +46.8 ps | +928.7 / +36.1 ps | 0 | 1.3 min |
-| Port | 38,334 | 4 | 6,451 | 43.1% | +995.0 / +55.5 ps | +1,503.0 / +33.5 ps | 0 | 4.2 min |
-| Crossbar | 296,600 | 96 | 49,289 | 43.6% | +831.5 / +25.3 ps | +934.8 / +29.4 ps | 0 | 13.7 min |
-| Slice, 16 sets | 266,159 | 110 | 44,369 | 42.8% | +313.8 / +49.1 ps | +679.4 / +15.3 ps | 0 | 9.5 min |
+| Partition control with engines | 12,771 | 0 | 1,712 | 45.4% | +220.3 / +46.8 ps | +928.7 / +36.1 ps | 0 | 0.9 min |
+| Port | 38,334 | 4 | 6,451 | 43.1% | +995.0 / +55.5 ps | +1,503.0 / +33.5 ps | 0 | 4.4 min |
+| Crossbar | 296,600 | 96 | 49,289 | 43.6% | +831.5 / +25.3 ps | +934.8 / +29.4 ps | 0 | 28.2 min |
+| Slice, 16 sets | 266,159 | 110 | 44,369 | 42.8% | +313.8 / +49.1 ps | +679.4 / +15.3 ps | 0 | 18.4 min |
 
 The gate-level steps of `make pnr` synthesized the whole block at 16 sets
 (1,261,994 cells). Started from unknown values, the netlist left reset with
@@ -233,9 +238,6 @@ Targets missed or not fully shown:
   are not timed. The units' ports are timed against the clock at each unit's
   median flip-flop, which assumes that the block's tree gives the partners a
   latency close to it.
-- Each unit was laid out by its own `make pnr-<unit>` target. One `make pnr`
-  call in a clean clone, which runs the units one after another and then the
-  gate-level steps, had not finished when this release was made.
 - The layout reads copies of the PDK's RAM abstracts whose supply rails end
   96 nm short of the macro edge (`syn/pnr/macro_abstracts.py`), because the
   stock abstracts put the M4 rails 24 nm from the signal pins, closer than
