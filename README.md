@@ -61,8 +61,9 @@ The ports, ordering rules, errors, reset and registers are specified in
 `doc/interface.rst`. The C register header is `sw/lnd_llc_regs.h`. The RTL
 file list is `rtl/lnd_llc.f` with top module `lnd_llc`. A simulation also
 needs the RAM macro models in `rtl/macros.f`. Design notes for each unit are
-in `doc/` (start at `doc/index.rst`), and `doc/design_review.rst` lists the
-review findings with the test or proof that covers each one.
+in `doc/` (start at `doc/index.rst`). `doc/integration.rst` covers clock,
+reset, parameters, RAM macros and constraints, and `doc/design_review.rst`
+lists the review findings with the test or proof that covers each one.
 
 ## Building and testing
 
