@@ -187,7 +187,7 @@ reads checked against the reference model and no error (8 checks passed).
 
 ## Verification results
 
-`make coverage` measured 99.4% of the lines (1,334 of 1,342) and 99.9% of the
+In the final `.ci/run`, `make coverage` measured 99.4% of the lines (1,334 of 1,342) and 99.9% of the
 branches (841 of 842) of the shipped RTL, with 44 points excluded by four
 exclusions, and every one of the 67 cover points of the test plan was hit.
 Verilator counts lines in procedural code only, so continuous assignments are
