@@ -1,0 +1,18 @@
+rtl/dmc/lnd_dmc_pkg.sv
+rtl/common/lnd_fifo.sv
+rtl/common/lnd_arb_rr.sv
+rtl/common/lnd_ram_1r1w.sv
+rtl/common/lnd_rst_sync.sv
+rtl/common/lnd_cdc_sync.sv
+rtl/common/lnd_cdc_fifo.sv
+rtl/common/lnd_cdc_handshake.sv
+rtl/dmc/lnd_dmc_port.sv
+rtl/dmc/lnd_dmc_apb.sv
+rtl/dmc/lnd_dmc_regs.sv
+rtl/dmc/lnd_dmc_dispatch.sv
+rtl/dmc/lnd_dmc_queue.sv
+rtl/dmc/lnd_dmc_sched.sv
+rtl/dmc/lnd_dmc_dfi.sv
+rtl/dmc/lnd_dmc_maint.sv
+rtl/dmc/lnd_dmc_seq.sv
+rtl/dmc/lnd_dmc.sv
