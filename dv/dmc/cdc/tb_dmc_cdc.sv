@@ -1,0 +1,477 @@
+// Crossing wrapper testbench
+
+module tb_dmc_cdc;
+
+  parameter int Phases = 24;
+  parameter int PhaseCycles = 3000;
+
+  localparam int WideWidth = 37;
+  localparam int WideDepth = 4;
+  localparam int NarrowWidth = 16;
+  localparam int NarrowDepth = 8;
+  localparam int ReqWidth = 45;
+  localparam int RspWidth = 33;
+  localparam int SyncWidth = 4;
+  localparam int HandshakeLimit = 400;
+
+  typedef logic [WideWidth-1:0] wide_t;
+  typedef logic [NarrowWidth-1:0] narrow_t;
+  typedef logic [ReqWidth-1:0] req_t;
+  typedef logic [RspWidth-1:0] rsp_t;
+
+  // Clocks on a grid of 10 time units; resets move between grid points
+  logic wclk;
+  logic rclk;
+  int wclk_half;
+  int rclk_half;
+
+  logic wside_rst_n;
+  logic rside_rst_n;
+  logic both_rst_n;
+  logic wr_rst_n;
+  logic rd_rst_n;
+
+  logic wide_wr_valid;
+  logic wide_wr_ready;
+  wide_t wide_wr_data;
+  logic wide_rd_valid;
+  logic wide_rd_ready;
+  wide_t wide_rd_data;
+
+  logic narrow_wr_valid;
+  logic narrow_wr_ready;
+  narrow_t narrow_wr_data;
+  logic narrow_rd_valid;
+  logic narrow_rd_ready;
+  narrow_t narrow_rd_data;
+
+  logic src_req_valid;
+  req_t src_req_data;
+  logic src_req_busy;
+  logic src_rsp_valid;
+  rsp_t src_rsp_data;
+  logic dst_req_valid;
+  req_t dst_req_data;
+  logic dst_rsp_valid;
+  rsp_t dst_rsp_data;
+
+  logic [SyncWidth-1:0] sync_in;
+  logic [SyncWidth-1:0] sync_out;
+
+  int passed;
+  int failed;
+  int cycle;
+  int phase;
+
+  // Traffic knobs of the current phase, in percent
+  int wide_write_rate;
+  int wide_read_rate;
+  int narrow_write_rate;
+  int narrow_read_rate;
+  int request_rate;
+  int sync_rate;
+  bit stop_traffic;
+
+  // Scoreboards and tallies
+  wide_t wide_expected[$];
+  narrow_t narrow_expected[$];
+  int wide_moved;
+  int narrow_moved;
+  int wide_full_cycles;
+  int narrow_full_cycles;
+  int handshakes;
+  int resets;
+  int sync_checks;
+
+  bit hs_outstanding;
+  req_t hs_sent;
+  int hs_wait;
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int between(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic rsp_t response_of(req_t req);
+    return {req[44] ^ req[0], req[31:0] ^ 32'hA5C3_5A3C ^ {20'd0, req[43:32]}};
+  endfunction
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("ERROR: cycle %0d: %s", cycle, what);
+      end
+    end
+  endtask
+
+  // Clocks
+  initial begin
+    wclk = 1'b0;
+    wclk_half = 130;
+    #3;
+    forever begin
+      #(wclk_half) wclk = !wclk;
+    end
+  end
+
+  initial begin
+    rclk = 1'b0;
+    rclk_half = 90;
+    #7;
+    forever begin
+      #(rclk_half) rclk = !rclk;
+    end
+  end
+
+  // Resets as in the controller: either side's reset holds both sides of the crossing, and
+  // each side releases on its own clock
+  assign both_rst_n = wside_rst_n && rside_rst_n;
+
+  lnd_rst_sync u_wr_rst (
+      .clk        (wclk),
+      .rst_n_async(both_rst_n),
+      .rst_n_sync (wr_rst_n)
+  );
+
+  lnd_rst_sync u_rd_rst (
+      .clk        (rclk),
+      .rst_n_async(both_rst_n),
+      .rst_n_sync (rd_rst_n)
+  );
+
+  // Devices under test
+  lnd_cdc_fifo #(
+      .Width(WideWidth),
+      .Depth(WideDepth)
+  ) u_wide (
+      .wr_clk  (wclk),
+      .wr_rst_n(wr_rst_n),
+      .wr_valid(wide_wr_valid),
+      .wr_ready(wide_wr_ready),
+      .wr_data (wide_wr_data),
+      .rd_clk  (rclk),
+      .rd_rst_n(rd_rst_n),
+      .rd_valid(wide_rd_valid),
+      .rd_ready(wide_rd_ready),
+      .rd_data (wide_rd_data)
+  );
+
+  // The narrow FIFO runs against the other clock
+  lnd_cdc_fifo #(
+      .Width(NarrowWidth),
+      .Depth(NarrowDepth)
+  ) u_narrow (
+      .wr_clk  (rclk),
+      .wr_rst_n(rd_rst_n),
+      .wr_valid(narrow_wr_valid),
+      .wr_ready(narrow_wr_ready),
+      .wr_data (narrow_wr_data),
+      .rd_clk  (wclk),
+      .rd_rst_n(wr_rst_n),
+      .rd_valid(narrow_rd_valid),
+      .rd_ready(narrow_rd_ready),
+      .rd_data (narrow_rd_data)
+  );
+
+  lnd_cdc_handshake #(
+      .ReqWidth(ReqWidth),
+      .RspWidth(RspWidth)
+  ) u_handshake (
+      .src_clk      (wclk),
+      .src_rst_n    (wr_rst_n),
+      .src_req_valid(src_req_valid),
+      .src_req_data (src_req_data),
+      .src_req_busy (src_req_busy),
+      .src_rsp_valid(src_rsp_valid),
+      .src_rsp_data (src_rsp_data),
+      .dst_clk      (rclk),
+      .dst_rst_n    (rd_rst_n),
+      .dst_req_valid(dst_req_valid),
+      .dst_req_data (dst_req_data),
+      .dst_rsp_valid(dst_rsp_valid),
+      .dst_rsp_data (dst_rsp_data)
+  );
+
+  lnd_cdc_sync #(
+      .Width     (SyncWidth),
+      .ResetValue(1'b0)
+  ) u_sync (
+      .clk     (rclk),
+      .rst_n   (rd_rst_n),
+      .in_async(sync_in),
+      .out_sync(sync_out)
+  );
+
+  // Every reset loses what the crossings held
+  always @(negedge both_rst_n) begin
+    wide_expected.delete();
+    narrow_expected.delete();
+    hs_outstanding = 1'b0;
+    resets++;
+  end
+
+  // Wide FIFO writer and scoreboard push
+  always @(posedge wclk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      wide_wr_valid <= 1'b0;
+      wide_wr_data  <= '0;
+    end else begin
+      cycle++;
+      if (wide_wr_valid && wide_wr_ready) begin
+        wide_expected.push_back(wide_wr_data);
+      end
+      if (wide_wr_valid && !wide_wr_ready) begin
+        wide_full_cycles++;
+      end
+      if (!wide_wr_valid || wide_wr_ready) begin
+        wide_wr_valid <= !stop_traffic && chance(wide_write_rate);
+        wide_wr_data  <= wide_t'({$urandom, $urandom});
+      end
+    end
+  end
+
+  // Wide FIFO reader and check
+  always @(posedge rclk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      wide_rd_ready <= 1'b0;
+    end else begin
+      if (wide_rd_valid && wide_rd_ready) begin
+        if (wide_expected.size() == 0) begin
+          check(1'b0, "wide FIFO gave an entry that was never written");
+        end else begin
+          automatic wide_t expected = wide_expected.pop_front();
+          check(wide_rd_data == expected, $sformatf(
+                "wide FIFO gave %h, expected %h", wide_rd_data, expected));
+          wide_moved++;
+        end
+      end
+      wide_rd_ready <= chance(wide_read_rate);
+    end
+  end
+
+  // Narrow FIFO writer, on the other clock
+  always @(posedge rclk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      narrow_wr_valid <= 1'b0;
+      narrow_wr_data  <= '0;
+    end else begin
+      if (narrow_wr_valid && narrow_wr_ready) begin
+        narrow_expected.push_back(narrow_wr_data);
+      end
+      if (narrow_wr_valid && !narrow_wr_ready) begin
+        narrow_full_cycles++;
+      end
+      if (!narrow_wr_valid || narrow_wr_ready) begin
+        narrow_wr_valid <= !stop_traffic && chance(narrow_write_rate);
+        narrow_wr_data  <= narrow_t'($urandom);
+      end
+    end
+  end
+
+  // Narrow FIFO reader
+  always @(posedge wclk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      narrow_rd_ready <= 1'b0;
+    end else begin
+      if (narrow_rd_valid && narrow_rd_ready) begin
+        if (narrow_expected.size() == 0) begin
+          check(1'b0, "narrow FIFO gave an entry that was never written");
+        end else begin
+          automatic narrow_t expected = narrow_expected.pop_front();
+          check(narrow_rd_data == expected, $sformatf(
+                "narrow FIFO gave %h, expected %h", narrow_rd_data, expected));
+          narrow_moved++;
+        end
+      end
+      narrow_rd_ready <= chance(narrow_read_rate);
+    end
+  end
+
+  // Handshake source: one request at a time, its answer checked against the sent request
+  always @(posedge wclk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      src_req_valid <= 1'b0;
+      src_req_data  <= '0;
+      hs_wait = 0;
+    end else begin
+      // Request data counts only in its request cycle
+      src_req_valid <= 1'b0;
+      src_req_data  <= req_t'({$urandom, $urandom});
+      if (src_rsp_valid) begin
+        check(hs_outstanding, "handshake answered with no request outstanding");
+        check(src_rsp_data == response_of(hs_sent), $sformatf(
+              "handshake answer %h, expected %h", src_rsp_data, response_of(hs_sent)));
+        hs_outstanding = 1'b0;
+        handshakes++;
+      end else if (hs_outstanding) begin
+        hs_wait++;
+        if (hs_wait == HandshakeLimit) begin
+          check(1'b0, "handshake request never answered");
+        end
+      end
+      if (!hs_outstanding && !src_req_busy && !src_req_valid && !stop_traffic && chance(
+              request_rate
+          )) begin
+        automatic req_t req = req_t'({$urandom, $urandom});
+        src_req_valid <= 1'b1;
+        src_req_data  <= req;
+        hs_sent = req;
+        hs_outstanding = 1'b1;
+        hs_wait = 0;
+      end
+    end
+  end
+
+  // Handshake destination: answer after a random delay
+  int   dst_delay;
+  logic dst_pending;
+
+  always @(posedge rclk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      dst_rsp_valid <= 1'b0;
+      dst_rsp_data  <= '0;
+      dst_pending = 1'b0;
+    end else begin
+      dst_rsp_valid <= 1'b0;
+      if (dst_req_valid) begin
+        check(!dst_pending, "second handshake request before the answer");
+        check(hs_outstanding && (dst_req_data == hs_sent), $sformatf(
+              "handshake delivered %h, expected %h", dst_req_data, hs_sent));
+        dst_pending = 1'b1;
+        dst_delay   = between(0, 6);
+      end else if (dst_pending) begin
+        if (dst_delay == 0) begin
+          dst_rsp_valid <= 1'b1;
+          dst_rsp_data  <= response_of(dst_req_data);
+          dst_pending = 1'b0;
+        end else begin
+          dst_delay--;
+        end
+      end
+    end
+  end
+
+  // Synchronizer: each output equals the input sampled two clocks before
+  int sync_edges;
+  logic [SyncWidth-1:0] sync_seen_1;
+  logic [SyncWidth-1:0] sync_seen_2;
+
+  always @(posedge wclk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      sync_in <= '0;
+    end else if (chance(sync_rate)) begin
+      sync_in <= SyncWidth'($urandom);
+    end
+  end
+
+  always @(posedge rclk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      sync_edges  = 0;
+      sync_seen_1 = '0;
+      sync_seen_2 = '0;
+    end else begin
+      if (sync_edges >= 2) begin
+        check(sync_out == sync_seen_2, $sformatf(
+              "synchronizer gave %h, expected %h from two clocks before", sync_out, sync_seen_2));
+        sync_checks++;
+      end else begin
+        sync_edges++;
+      end
+      sync_seen_2 = sync_seen_1;
+      sync_seen_1 = sync_in;
+    end
+  end
+
+  // Reset pulses of one side, at times between clock edges
+  task automatic side_reset(bit write_side, int length);
+    #(5 + 10 * between(0, 3));
+    if (write_side) begin
+      wside_rst_n = 1'b0;
+    end else begin
+      rside_rst_n = 1'b0;
+    end
+    #(10 * length + 5);
+    if (write_side) begin
+      wside_rst_n = 1'b1;
+    end else begin
+      rside_rst_n = 1'b1;
+    end
+  endtask
+
+  task automatic new_phase();
+    wclk_half = 10 * between(3, 14);
+    rclk_half = 10 * between(3, 14);
+    wide_write_rate = between(5, 100);
+    wide_read_rate = chance(20) ? between(1, 10) : between(20, 100);
+    narrow_write_rate = between(5, 100);
+    narrow_read_rate = chance(20) ? between(1, 10) : between(20, 100);
+    request_rate = between(5, 100);
+    sync_rate = between(5, 50);
+  endtask
+
+  // A falling edge at the start resets every flop from any start state
+  initial begin
+    wside_rst_n  = 1'b1;
+    rside_rst_n  = 1'b1;
+    stop_traffic = 1'b0;
+    #1;
+    wside_rst_n = 1'b0;
+    rside_rst_n = 1'b0;
+    new_phase();
+    #1005;
+    wside_rst_n = 1'b1;
+    rside_rst_n = 1'b1;
+
+    for (phase = 0; phase < Phases; phase++) begin
+      new_phase();
+      $display("tb_dmc_cdc: phase %0d, half periods %0d and %0d, rates %0d/%0d %0d/%0d", phase,
+               wclk_half, rclk_half, wide_write_rate, wide_read_rate, narrow_write_rate,
+               narrow_read_rate);
+      repeat (PhaseCycles) begin
+        @(negedge wclk);
+        if (chance(1) && chance(10)) begin
+          side_reset(chance(50), chance(30) ? 0 : between(1, 40));
+        end
+      end
+      $display(
+          "tb_dmc_cdc: phase %0d done, %0d wide and %0d narrow moved, %0d handshakes, %0d resets",
+          phase, wide_moved, narrow_moved, handshakes, resets);
+    end
+
+    // Drain both FIFOs and the handshake
+    $display("tb_dmc_cdc: drain");
+    stop_traffic = 1'b1;
+    wide_read_rate = 100;
+    narrow_read_rate = 100;
+    repeat (200) @(negedge wclk);
+    check(wide_expected.size() == 0, $sformatf(
+          "%0d wide entries never came out", wide_expected.size()));
+    check(narrow_expected.size() == 0, $sformatf(
+          "%0d narrow entries never came out", narrow_expected.size()));
+    check(!wide_rd_valid && !narrow_rd_valid, "a FIFO still offers an entry after the drain");
+    check(!hs_outstanding && !src_req_busy, "handshake still busy after the drain");
+
+    // The run must have met every case
+    check(wide_moved > 10000, $sformatf("only %0d wide entries moved", wide_moved));
+    check(narrow_moved > 10000, $sformatf("only %0d narrow entries moved", narrow_moved));
+    check(wide_full_cycles > 1000, "wide FIFO hardly ever full");
+    check(narrow_full_cycles > 1000, "narrow FIFO hardly ever full");
+    check(handshakes > 1000, $sformatf("only %0d handshakes", handshakes));
+    check(resets > 10, $sformatf("only %0d resets", resets));
+    check(sync_checks > 1000, $sformatf("only %0d synchronizer checks", sync_checks));
+    $display("tb_dmc_cdc: %0d wide and %0d narrow entries, %0d handshakes, %0d resets", wide_moved,
+             narrow_moved, handshakes, resets);
+    $display("tb_dmc_cdc: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_dmc_cdc: FAIL");
+    end
+    $finish;
+  end
+
+endmodule

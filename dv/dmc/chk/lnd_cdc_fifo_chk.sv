@@ -1,0 +1,74 @@
+// Asynchronous FIFO checker
+
+// verilator lint_off SYNCASYNCNET
+// The assertions sample the asynchronous resets as their disable condition.
+module lnd_cdc_fifo_chk #(
+    parameter int Width = 8,
+    parameter int Depth = 4,
+    parameter int PtrWidth = $clog2(Depth) + 1
+) (
+    input logic                wr_clk,
+    input logic                wr_rst_n,
+    input logic                wr_valid,
+    input logic                wr_ready,
+    input logic [   Width-1:0] wr_data,
+    input logic                rd_clk,
+    input logic                rd_rst_n,
+    input logic                rd_valid,
+    input logic                rd_ready,
+    input logic [   Width-1:0] rd_data,
+    input logic [PtrWidth-1:0] wr_ptr_q,
+    input logic [PtrWidth-1:0] wr_gray_q,
+    input logic [PtrWidth-1:0] rd_ptr_q,
+    input logic [PtrWidth-1:0] rd_gray_q
+);
+
+  logic [PtrWidth-1:0] fill;
+
+  assign fill = wr_ptr_q - rd_ptr_q;
+
+  // Writer holds its offer until taken
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr_data
+  ))
+  else $error("lnd_cdc_fifo: write offer changed before it was taken");
+
+  // Read head holds until taken
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_data
+  ))
+  else $error("lnd_cdc_fifo: read head changed before it was taken");
+
+  // Gray pointers move by one bit and agree with the binary ones
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) $onehot0(
+      wr_gray_q ^ $past(wr_gray_q)
+  ) && (wr_gray_q == (wr_ptr_q ^ (wr_ptr_q >> 1))))
+  else $error("lnd_cdc_fifo: write pointer moved by more than one Gray step");
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) $onehot0(
+      rd_gray_q ^ $past(rd_gray_q)
+  ) && (rd_gray_q == (rd_ptr_q ^ (rd_ptr_q >> 1))))
+  else $error("lnd_cdc_fifo: read pointer moved by more than one Gray step");
+
+  // Never more entries than the depth, seen from either side
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !rd_rst_n) fill <= PtrWidth'(Depth))
+  else $error("lnd_cdc_fifo: more entries than the depth");
+  assert property (@(posedge rd_clk) disable iff (!wr_rst_n || !rd_rst_n) fill <= PtrWidth'(Depth))
+  else $error("lnd_cdc_fifo: more entries than the depth");
+
+  // Reset seen at a clock edge. From a random start state the reset net can begin low, and
+  // then the flops reset only at the first edge, not at time zero.
+  logic wr_reset_seen_q = 1'b0;
+  logic rd_reset_seen_q = 1'b0;
+  always @(posedge wr_clk) wr_reset_seen_q <= !wr_rst_n;
+  always @(posedge rd_clk) rd_reset_seen_q <= !rd_rst_n;
+
+  // Nothing offered or taken in reset
+  assert property (@(posedge wr_clk) !wr_rst_n && wr_reset_seen_q |-> !wr_ready)
+  else $error("lnd_cdc_fifo: ready in reset");
+  assert property (@(posedge rd_clk) !rd_rst_n && rd_reset_seen_q |-> !rd_valid)
+  else $error("lnd_cdc_fifo: valid in reset");
+
+endmodule
+// verilator lint_on SYNCASYNCNET

@@ -1,0 +1,64 @@
+// Clock-crossing handshake checker
+
+// verilator lint_off SYNCASYNCNET
+// The assertions sample the asynchronous resets as their disable condition.
+module lnd_cdc_handshake_chk #(
+    parameter int ReqWidth = 8,
+    parameter int RspWidth = 8
+) (
+    input logic                src_clk,
+    input logic                src_rst_n,
+    input logic                src_req_valid,
+    input logic [ReqWidth-1:0] src_req_data,
+    input logic                src_req_busy,
+    input logic                src_rsp_valid,
+    input logic [RspWidth-1:0] src_rsp_data,
+    input logic                dst_clk,
+    input logic                dst_rst_n,
+    input logic                dst_req_valid,
+    input logic [ReqWidth-1:0] dst_req_data,
+    input logic                dst_rsp_valid,
+    input logic [RspWidth-1:0] dst_rsp_data
+);
+
+  logic dst_pending_q;
+
+  // Destination side: one response to each request
+  always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      dst_pending_q <= 1'b0;
+    end else if (dst_req_valid) begin
+      dst_pending_q <= 1'b1;
+    end else if (dst_rsp_valid) begin
+      dst_pending_q <= 1'b0;
+    end
+  end
+
+  // Source asks only when idle, busy until the response
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) src_req_valid |-> !src_req_busy)
+  else $error("lnd_cdc_handshake: request while busy");
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) src_req_valid |=> src_req_busy)
+  else $error("lnd_cdc_handshake: not busy after a request");
+  assert property (@(posedge src_clk) disable iff (!src_rst_n)
+      src_req_busy && !src_rsp_valid |=> src_req_busy)
+  else $error("lnd_cdc_handshake: busy fell without a response");
+  assert property (@(posedge src_clk) disable iff (!src_rst_n)
+      src_rsp_valid |-> src_req_busy ##1 !src_req_busy)
+  else $error("lnd_cdc_handshake: response without a request");
+
+  // Destination request is a pulse with data held until its response
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_req_valid |=> !dst_req_valid)
+  else $error("lnd_cdc_handshake: destination request longer than a cycle");
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_req_valid |-> !dst_pending_q)
+  else $error("lnd_cdc_handshake: second request before the response");
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
+      dst_pending_q && !dst_req_valid |-> $stable(
+      dst_req_data
+  ))
+  else $error("lnd_cdc_handshake: request data changed before the response");
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
+      dst_rsp_valid |-> dst_pending_q && !dst_req_valid)
+  else $error("lnd_cdc_handshake: response without a pending request");
+
+endmodule
+// verilator lint_on SYNCASYNCNET
