@@ -1,0 +1,126 @@
+// Sequencer checker
+
+module lnd_dmc_seq_chk
+  import lnd_dmc_pkg::*;
+(
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input seq_state_t                                     seq_state,
+    input freq_set_t                                      seq_active_set,
+    input logic       [NumChannels-1:0]                   seq_sched_req_valid,
+    input mnt_req_t   [NumChannels-1:0]                   seq_sched_req,
+    input logic       [NumChannels-1:0]                   sched_seq_req_ack,
+    input logic       [NumChannels-1:0]                   seq_sched_hold,
+    input logic       [NumChannels-1:0]                   dfi_seq_idle,
+    input logic       [NumChannels-1:0]                   dfi_init_start,
+    input logic       [NumChannels-1:0][DfiFreqWidth-1:0] dfi_frequency,
+    input logic       [NumChannels-1:0]                   dfi_init_complete,
+    input logic       [NumChannels-1:0]                   dfi_phyupd_req,
+    input logic       [NumChannels-1:0]                   dfi_phyupd_ack,
+    input logic       [NumChannels-1:0]                   dfi_ctrlupd_req
+);
+
+  localparam mr_addr_t Mr13Addr = 6'd13;
+
+  // Last two MR13 operands and the last command of each channel
+  mr_data_t [NumChannels-1:0] mr13_last_q;
+  mr_data_t [NumChannels-1:0] mr13_prev_q;
+  logic [NumChannels-1:0] last_was_mr13_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mr13_last_q <= '0;
+      mr13_prev_q <= '0;
+      last_was_mr13_q <= '0;
+    end else begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (seq_sched_req_valid[chan] && sched_seq_req_ack[chan]) begin
+          last_was_mr13_q[chan] <= seq_sched_req[chan].kind == CmdMrw &&
+              seq_sched_req[chan].ma == Mr13Addr;
+          if (seq_sched_req[chan].kind == CmdMrw && seq_sched_req[chan].ma == Mr13Addr) begin
+            mr13_last_q[chan] <= seq_sched_req[chan].op;
+            mr13_prev_q[chan] <= mr13_last_q[chan];
+          end
+        end
+      end
+    end
+  end
+
+  // Both channels driven alike
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_init_start[0] == dfi_init_start[1] && dfi_frequency[0] == dfi_frequency[1] &&
+      seq_sched_hold[0] == seq_sched_hold[1])
+  else $error("lnd_dmc_seq: channels driven apart");
+
+  // Never dfi_init_start while a PHY update is requested or acknowledged
+  assert property (@(posedge clk) disable iff (!rst_n) (|dfi_init_start) |-> !$past(
+      |dfi_phyupd_req
+  ) && !(|dfi_phyupd_ack))
+  else $error("lnd_dmc_seq: dfi_init_start while a PHY update is open");
+
+  // The frequency holds while dfi_init_start is high
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_init_start[0] && $past(
+      dfi_init_start[0]
+  ) |-> $stable(
+      dfi_frequency
+  ))
+  else $error("lnd_dmc_seq: dfi_frequency moved during the handshake");
+
+  // Only deselects while dfi_init_start is high
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|dfi_init_start) |-> !(|seq_sched_req_valid))
+  else $error("lnd_dmc_seq: command request during the DFI handshake");
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
+    // PHY update acknowledge only on a request, held until it falls, only while the bus is idle
+    assert property (@(posedge clk) disable iff (!rst_n) dfi_phyupd_ack[chan] |-> $past(
+        dfi_phyupd_req[chan]
+    ))
+    else $error("lnd_dmc_seq: dfi_phyupd_ack without a request on channel %0d", chan);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dfi_phyupd_ack[chan] && dfi_phyupd_req[chan] |=> dfi_phyupd_ack[chan])
+    else $error("lnd_dmc_seq: dfi_phyupd_ack dropped before the request on channel %0d", chan);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dfi_phyupd_ack[chan] |-> (&dfi_seq_idle) && (&seq_sched_hold) &&
+            !(|seq_sched_req_valid) && !(|dfi_ctrlupd_req))
+    else $error("lnd_dmc_seq: dfi_phyupd_ack while the bus is busy on channel %0d", chan);
+
+    // Requests held with a stable payload until the acknowledge, dropped after it
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_sched_req_valid[chan] && !sched_seq_req_ack[chan] |=>
+            seq_sched_req_valid[chan] && $stable(
+        seq_sched_req[chan]
+    ))
+    else
+      $error("lnd_dmc_seq: request dropped or changed before its acknowledge on channel %0d", chan);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_sched_req_valid[chan] && sched_seq_req_ack[chan] |=> !seq_sched_req_valid[chan])
+    else $error("lnd_dmc_seq: request held after its acknowledge on channel %0d", chan);
+
+    // MR13 moves FSP-OP, with VRCG high, as the last command before a switch's handshake
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        dfi_init_start[chan]
+    ) && seq_state == SeqSwitch |-> last_was_mr13_q[chan] && mr13_last_q[chan][7] == mr13_last_q[
+        chan][6] && mr13_last_q[chan][3] && mr13_last_q[chan][7] != mr13_prev_q[chan][7])
+    else
+      $error("lnd_dmc_seq: dfi_init_start without MR13 FSP-OP written first on channel %0d", chan);
+  end
+
+  // The active set changes only when dfi_init_complete rises in an initialization or switch
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      seq_active_set
+  ) |-> $past(
+      &dfi_init_complete
+  ) && !$past(
+      &dfi_init_complete, 2
+  ) && (seq_state == SeqSwitch || seq_state == SeqInit))
+  else $error("lnd_dmc_seq: active set changed away from the clock change");
+
+  // Schedulers held outside Normal
+  assert property (@(posedge clk) disable iff (!rst_n) seq_state != SeqNormal |-> &seq_sched_hold)
+  else $error("lnd_dmc_seq: schedulers not held in state %0d", seq_state);
+
+endmodule
