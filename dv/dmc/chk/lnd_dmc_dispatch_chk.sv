@@ -1,0 +1,188 @@
+// Dispatcher checker
+
+module lnd_dmc_dispatch_chk
+  import lnd_dmc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [NumPorts-1:0][NumChannels-1:0] xing_disp_ar_valid,
+    input ar_req_t [NumPorts-1:0][NumChannels-1:0] xing_disp_ar,
+    input logic [NumPorts-1:0][NumChannels-1:0] disp_xing_ar_ready,
+    input logic [NumPorts-1:0] xing_disp_wr_valid,
+    input wr_pkt_t [NumPorts-1:0] xing_disp_wr,
+    input logic [NumPorts-1:0] disp_xing_wr_ready,
+    input logic [NumPorts-1:0] disp_xing_rd_valid,
+    input rd_line_t [NumPorts-1:0] disp_xing_rd,
+    input logic [NumPorts-1:0] xing_disp_rd_ready,
+    input logic [NumPorts-1:0] disp_xing_b_valid,
+    input wr_resp_t [NumPorts-1:0] disp_xing_b,
+    input logic [NumPorts-1:0] xing_disp_b_ready,
+    input logic [NumPorts-1:0] port_disp_purge_req,
+    input logic [NumPorts-1:0] disp_port_purge_done,
+    input logic [NumChannels-1:0] disp_queue_rd_valid,
+    input rd_entry_t [NumChannels-1:0] disp_queue_rd,
+    input logic [NumChannels-1:0] queue_disp_rd_ready,
+    input logic [NumChannels-1:0] disp_queue_wr_valid,
+    input logic [NumChannels-1:0] queue_disp_wr_ready,
+    input logic [NumChannels-1:0] queue_disp_rd_retire_valid,
+    input port_idx_t [NumChannels-1:0] queue_disp_rd_retire_port,
+    input logic [NumChannels-1:0] dfi_stopped,
+    input logic [NumChannels-1:0][NumPorts-1:0] disp_sched_slot_free,
+    input logic [NumPorts-1:0][NumChannels-1:0][$clog2(PortReadCap+1)-1:0] cap_count,
+    input logic [NumPorts-1:0][NumChannels-1:0][$clog2(PortReadCap+ReturnSlots+1)-1:0] flight,
+    input logic [NumPorts-1:0][NumChannels-1:0] ret_valid,
+    input logic [NumPorts-1:0][NumChannels-1:0] pop,
+    input logic [NumPorts-1:0][NumChannels-1:0][ReturnCountWidth-1:0] ret_count,
+    input logic [NumChannels-1:0] wr_stage_valid,
+    input wr_entry_t [NumChannels-1:0] wr_stage
+);
+
+  // Writes of each port taken and B answers sent, counted here
+  int unsigned writes_taken_q[NumPorts];
+  int unsigned b_sent_q[NumPorts];
+  int unsigned lines_popped_q[NumPorts][NumChannels];
+  int unsigned slots_freed_q[NumPorts][NumChannels];
+
+  logic [NumPorts-1:0] wr_taken;
+
+  assign wr_taken = xing_disp_wr_valid & disp_xing_wr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        writes_taken_q[port] <= 0;
+        b_sent_q[port] <= 0;
+        for (int chan = 0; chan < NumChannels; chan++) begin
+          lines_popped_q[port][chan] <= 0;
+          slots_freed_q[port][chan]  <= 0;
+        end
+      end
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (wr_taken[port] && !port_disp_purge_req[port]) begin
+          writes_taken_q[port] <= writes_taken_q[port] + 1;
+        end
+        if (disp_xing_b_valid[port]) begin
+          b_sent_q[port] <= b_sent_q[port] + 1;
+        end
+        if (port_disp_purge_req[port]) begin
+          writes_taken_q[port] <= 0;
+          b_sent_q[port] <= 0;
+        end
+        for (int chan = 0; chan < NumChannels; chan++) begin
+          if (pop[port][chan]) begin
+            lines_popped_q[port][chan] <= lines_popped_q[port][chan] + 1;
+          end
+          if (disp_sched_slot_free[chan][port]) begin
+            slots_freed_q[port][chan] <= slots_freed_q[port][chan] + 1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
+      // Read heads come from the crossing of their own channel
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       xing_disp_ar_valid[port][chan] |->
+          line_channel(
+          xing_disp_ar[port][chan].addr
+      ) == chan_idx_t'(chan))
+      else $error("lnd_dmc_dispatch: port %0d read in the crossing of another channel", port);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       disp_xing_ar_ready[port][chan] |-> xing_disp_ar_valid[port][chan])
+      else $error("lnd_dmc_dispatch: port %0d read crossing popped while empty", port);
+
+      // Read cap and in-flight counts stay within their limits
+      assert property (@(posedge clk) disable iff (!rst_n) int'(cap_count[port][chan]) <= PortReadCap)
+      else $error("lnd_dmc_dispatch: port %0d over its read cap", port);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       queue_disp_rd_retire_valid[chan] &&
+          queue_disp_rd_retire_port[chan] == port_idx_t'(port) |-> cap_count[port][chan] != 0)
+      else $error("lnd_dmc_dispatch: port %0d read retired below zero", port);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       int'(flight[port][chan]) <= PortReadCap + ReturnSlots)
+      else
+        $error("lnd_dmc_dispatch: port %0d has more reads in flight than entries and slots", port);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       pop[port][chan] |-> flight[port][chan] != 0)
+      else $error("lnd_dmc_dispatch: port %0d line popped with no read in flight", port);
+
+      // Return buffer never written when full, never popped when empty
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ret_valid[port][chan] |-> int'(ret_count[port][chan]) < ReturnSlots)
+      else
+        $error(
+            "lnd_dmc_dispatch: return buffer of port %0d channel %0d written when full", port, chan
+        );
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       pop[port][chan] |-> ret_count[port][chan] != 0)
+      else $error("lnd_dmc_dispatch: return buffer of port %0d popped when empty", port);
+
+      // Every popped line frees one slot
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       slots_freed_q[port][chan] == lines_popped_q[port][chan] ||
+          slots_freed_q[port][chan] + 1 == lines_popped_q[port][chan])
+      else $error("lnd_dmc_dispatch: port %0d slot frees differ from lines popped", port);
+    end
+
+    // A write's channel is that of its line
+    assert property (@(posedge clk) disable iff (!rst_n) xing_disp_wr_valid[port] |-> line_channel(
+        xing_disp_wr[port].addr
+    ) == xing_disp_wr[port].channel)
+    else $error("lnd_dmc_dispatch: port %0d write packet with a wrong channel", port);
+
+    // B and R go only into crossings with room
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     disp_xing_b_valid[port] |-> xing_disp_b_ready[port])
+    else $error("lnd_dmc_dispatch: port %0d B pushed into a full crossing", port);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     disp_xing_rd_valid[port] && !xing_disp_rd_ready[port] |=>
+        port_disp_purge_req[port] || (disp_xing_rd_valid[port] && $stable(
+        disp_xing_rd[port]
+    )))
+    else $error("lnd_dmc_dispatch: port %0d read line changed before the crossing took it", port);
+
+    // A write to a stopped channel is answered SLVERR at once and never queued
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wr_taken[port] && dfi_stopped[xing_disp_wr[port].channel] &&
+        !port_disp_purge_req[port] |-> disp_xing_b_valid[port] && disp_xing_b[port].resp ==
+        RespSlvErr && disp_xing_b[port].id == xing_disp_wr[port].id)
+    else $error("lnd_dmc_dispatch: port %0d write to a stopped channel not answered SLVERR", port);
+
+    // One B per write, never ahead of its write, at most one write of a port in the stages
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     b_sent_q[port] <= writes_taken_q[port] &&
+        writes_taken_q[port] <= b_sent_q[port] + 1)
+    else $error("lnd_dmc_dispatch: port %0d B answers out of step with its writes", port);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(wr_stage_valid[0] && wr_stage_valid[1] &&
+        wr_stage[0].port == port_idx_t'(port) && wr_stage[1].port == port_idx_t'(port)))
+    else $error("lnd_dmc_dispatch: port %0d has two writes in the stages", port);
+
+    // Purge done only with nothing of the port left
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     disp_port_purge_done[port] |-> ret_count[port] == '0 &&
+        flight[port] == '0)
+    else $error("lnd_dmc_dispatch: port %0d purge done with reads still held", port);
+  end
+
+  // Queue handshakes keep their payload
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_queue
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     disp_queue_rd_valid[chan] && !queue_disp_rd_ready[chan] |=>
+        disp_queue_rd_valid[chan] && $stable(
+        disp_queue_rd[chan]
+    ))
+    else $error("lnd_dmc_dispatch: channel %0d read request dropped or changed", chan);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wr_stage_valid[chan] && !(disp_queue_wr_valid[chan] &&
+        queue_disp_wr_ready[chan]) |=> wr_stage_valid[chan] && $stable(
+        wr_stage[chan]
+    ))
+    else $error("lnd_dmc_dispatch: channel %0d write request dropped or changed", chan);
+  end
+
+endmodule
