@@ -17,6 +17,7 @@ module lnd_dmc_sched_chan
   logic is_refpb;
   logic is_col;
   logic is_rd;
+  logic is_mrr;
   logic is_wr;
   logic any_load;
   timer_t any_value;
@@ -39,8 +40,11 @@ module lnd_dmc_sched_chan
   assign is_act = iss_valid && (iss_kind == CmdAct);
   assign is_refpb = iss_valid && (iss_kind == CmdRefPb);
   assign is_rd = iss_valid && (iss_kind == CmdRd);
+  assign is_mrr = iss_valid && (iss_kind == CmdMrr);
   assign is_wr = iss_valid && (iss_kind inside {CmdWr, CmdMwr});
   assign is_col = is_rd || is_wr;
+
+  // MRR moves a BL16 burst on the data bus, so it keeps the column and turnaround rules of a read
 
   // Commands that hold off every later command share one timer. Nothing issues while it runs,
   // so it never needs to keep the longer of two loads.
@@ -100,7 +104,7 @@ module lnd_dmc_sched_chan
   ) u_ccd (
       .clk       (clk),
       .rst_n     (rst_n),
-      .load      (is_col && !iss_bl32),
+      .load      ((is_col && !iss_bl32) || is_mrr),
       .load_value(loads.ccd),
       .ready     (ccd_ready)
   );
@@ -121,7 +125,7 @@ module lnd_dmc_sched_chan
   ) u_rtw (
       .clk       (clk),
       .rst_n     (rst_n),
-      .load      (is_rd),
+      .load      (is_rd || is_mrr),
       .load_value(loads.rtw),
       .ready     (rtw_ready)
   );
@@ -201,7 +205,7 @@ module lnd_dmc_sched_chan
   assign ready.act = rrd_ready && faw_ready[faw_slot_q] && rp_ab_ready;
   assign ready.rd = ccd_ready && ccd_bl32_ready && wtr_ready;
   assign ready.wr = ccd_ready && ccd_bl32_ready && rtw_ready;
-  assign ready.mrr = wtr_ready;
+  assign ready.mrr = ccd_ready && ccd_bl32_ready && wtr_ready;
   assign ready.refpb = pbr2pbr_ready && rp_ab_ready;
   assign ready.refab = rp_ab_ready;
   assign ready.any = any_ready;

@@ -163,6 +163,7 @@ module lnd_dmc_sched_chk
         end
         CmdMrr: begin
           broken[RuleWtr] = too_soon(wr_any_at, 16'(timing.wtr));
+          broken[RuleCcd] = too_soon(col_at, col_bl32 ? {7'd0, timing.ccd, 1'b0} : 16'(timing.ccd));
         end
         CmdSrx: begin
           broken[RuleSr] = too_soon(sre_at, 16'(timing.sr));
@@ -256,7 +257,12 @@ module lnd_dmc_sched_chk
           end
           CmdRefAb: refab_at <= now;
           CmdMrw: mrw_at <= now;
-          CmdMrr: mrr_at <= now;
+          CmdMrr: begin
+            mrr_at <= now;
+            rd_any_at <= now;
+            col_at <= now;
+            col_bl32 <= 1'b0;
+          end
           CmdZqStart: zqstart_at <= now;
           CmdZqLatch: zqlatch_at <= now;
           CmdSre: sre_at <= now;
