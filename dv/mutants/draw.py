@@ -3,7 +3,8 @@
 
 Lines are drawn with shuf from each unit's candidate lines, half from control
 logic and half from the rest, and each line's fault comes from a fixed list of
-operators. New rows are appended to dv/mutants/mutants.tsv; rows already there
+operators. New rows are appended to the table (dv/mutants/mutants.tsv for the
+cache, dv/mutants/dmc_mutants.tsv for the DRAM controller); rows already there
 are never changed by a later draw.
 """
 
@@ -86,9 +87,12 @@ def main():
     parser.add_argument("--unit", action="append", required=True,
                         help="NAME:COUNT:TEST:FILE[,FILE...]")
     parser.add_argument("--seed", default="lindy")
+    parser.add_argument("--table", default=str(TABLE))
+    parser.add_argument("--prefix", default="m", help="letter that starts each row's id")
     args = parser.parse_args()
 
-    rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [HEADER]
+    table = Path(args.table)
+    rows = table.read_text().splitlines(keepends=True) if table.exists() else [HEADER]
     next_id = 1 + max((int(r.split("\t")[0][1:]) for r in rows[1:]), default=0)
     taken = {(r.split("\t")[2], r.split("\t")[5]) for r in rows[1:]}
     for spec in args.unit:
@@ -107,11 +111,11 @@ def main():
             new = mutate(text)
             if new is None or new == text:
                 continue
-            rows.append(f"m{next_id:02d}\t{name}\t{file}\t{number}\t{kind}\t{text.strip()}\t"
+            rows.append(f"{args.prefix}{next_id:02d}\t{name}\t{file}\t{number}\t{kind}\t{text.strip()}\t"
                         f"{new.strip()}\t{test}\n")
             next_id += 1
-    TABLE.write_text("".join(rows))
-    print(f"{len(rows) - 1} rows in {TABLE.relative_to(ROOT)}")
+    table.write_text("".join(rows))
+    print(f"{len(rows) - 1} rows in {table.resolve().relative_to(ROOT)}")
 
 
 if __name__ == "__main__":

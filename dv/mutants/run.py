@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the mutants of dv/mutants/mutants.tsv.
+"""Run the mutants of a table, dv/mutants/mutants.tsv unless --table names another.
 
 Each mutant is applied to a copy of the project and its named test is run on
 that copy. A mutant is killed when the test fails, its cycle watchdog
@@ -91,12 +91,13 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", default="", help="comma-separated units to run")
     parser.add_argument("--ids", default="", help="comma-separated mutant ids to run")
+    parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--check", action="store_true",
                         help="only check that every row's line reads its old text")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
-    rows = load(TABLE)
+    rows = load(Path(args.table))
 
     # Refuse a table whose rows no longer point at their lines
     problems = [(r["id"], mismatch(ROOT, r)) for r in rows]
