@@ -58,7 +58,7 @@ module tb_dmc_dfi;
     cmd_kind_t kind;
     bank_t bank;
     row_t row;
-    col_t col;
+    logic [ColWidth-1:0] col;
     logic bl;
     logic ab;
     mr_addr_t ma;
@@ -261,7 +261,7 @@ module tb_dmc_dfi;
   // Compare the decoded phases with the command sent one clock before
   task automatic check_pins(bit sent, dfi_cmd_t cmd);
     decoded_t d;
-    col_t col;
+    logic [ColWidth-1:0] col;
     d = decode();
     if (!sent || !on_pins(cmd.kind)) begin
       check(!d.valid, $sformatf("phases show a command (cs %b) where none was sent", dfi_cs));
