@@ -221,6 +221,13 @@ module lnd_dmc
   seq_event_t seq_regs_event;
   logic seq_dfi_recover;
 
+  logic unused_axi_fields;
+
+  // Ignore the cache, protection, QoS and region fields; exclusives are answered OKAY
+  assign unused_axi_fields = ^{s_axi_awlock, s_axi_awcache, s_axi_awprot, s_axi_awqos,
+                               s_axi_awregion, s_axi_arlock, s_axi_arcache, s_axi_arprot,
+                               s_axi_arqos, s_axi_arregion};
+
   // Reset synchronizers; the crossings reset when either side resets
   assign both_rst_n = aresetn & core_rst_n;
 
@@ -678,6 +685,7 @@ module lnd_dmc
       .sched_seq_req_ack     (sched_seq_req_ack),
       .seq_sched_hold        (seq_sched_hold),
       .sched_seq_banks_closed(sched_seq_banks_closed),
+      .maint_sched_req_valid (maint_sched_req_valid),
       .dfi_seq_idle          (dfi_seq_idle),
       .dfi_stopped           (dfi_stopped),
       .seq_dfi_recover       (seq_dfi_recover),

@@ -86,8 +86,6 @@ package lnd_dmc_pkg;
   typedef logic [BankWidth-1:0] bank_t;
   typedef logic [RowWidth-1:0] row_t;
   typedef logic [LineColWidth-1:0] line_col_t;
-  typedef logic [ColWidth-1:0] col_t;
-  typedef logic [ReadIdxWidth-1:0] read_idx_t;
   typedef logic [WriteIdxWidth-1:0] write_idx_t;
   typedef logic [FreqSetWidth-1:0] freq_set_t;
   typedef logic [MrAddrWidth-1:0] mr_addr_t;
@@ -421,6 +419,8 @@ package lnd_dmc_pkg;
   localparam logic [31:0] DmcVersionValue = 32'h0000_0100;
 
   // Channel of a line, which spreads power-of-two strides over both channels
+  // Only the mapped bits are read, so the rest of the argument is unused
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic chan_idx_t line_channel(line_addr_t line);
     return line[0] ^ line[6] ^ line[11] ^ line[16];
   endfunction
@@ -433,5 +433,6 @@ package lnd_dmc_pkg;
     loc.bank = line[8:6] ^ loc.row[2:0];
     return loc;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
