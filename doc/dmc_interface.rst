@@ -338,10 +338,15 @@ For a write command in DFI clock ``t``, ``dfi_wrdata_en`` is high from DFI
 clock ``t + WL`` for four clocks (BL32) or two (BL16), with the data of the
 line in beat order. For a read or MRR command in clock ``t``, ``dfi_rddata_en``
 is high from clock ``t + RL`` for four clocks (BL32) or two (BL16 and MRR).
-The PHY returns the data words in the order of the read commands, each word
-at most ``RDLAT_MAX`` DFI clocks after the clock of its ``dfi_rddata_en``. An
-MRR returns the register value on DQ[7:0] of its first beat, and the
-controller ignores the rest of its data.
+The PHY returns the data words in the order of the read commands at its own
+fixed read latency, which you program as ``RDLAT_MAX``: each word comes
+``RDLAT_MAX`` DFI clocks after the clock of its ``dfi_rddata_en``. DFI read
+data carries no tag, so the latency must be exact. A word that comes later,
+or not at all, is a read-data time-out (see Errors), and the next word is then
+never taken in its place. An MRR returns the register value on DQ[7:0] of its
+first beat, and the controller ignores the rest of its data.
+
+``WL`` is 2 to 30, ``RL`` is 1 to 30, and ``RL + RDLAT_MAX`` is at most 120.
 
 MASK WRITE sends the whole half with ``dfi_wrdata_mask`` set on the bytes whose
 strobe is clear.
@@ -398,13 +403,13 @@ this table needs no spacing beyond one command per DFI clock.
      - the fourth-last ACT
      - ACT
    * - ``CCD``
-     - RD, WR or MWR of BL16 (twice ``CCD`` after BL32)
-     - RD, WR or MWR
+     - RD, WR, MWR or MRR of BL16 (twice ``CCD`` after BL32)
+     - RD, WR, MWR or MRR
    * - ``CCDMW``
      - MWR
      - MWR of the same bank
    * - ``RTW``
-     - RD
+     - RD, MRR
      - WR, MWR
    * - ``WTR``
      - WR, MWR
@@ -530,37 +535,45 @@ You program the boot frequency set and ``CONFIG``, then write
 sequencer then takes these steps in order, each wait from the registers:
 
 1. Drive ``dfi_init_start`` with the boot set's ``DFI_FREQ`` until the PHY
-   drops and raises ``dfi_init_complete`` (limit ``INIT_RESPONSE``; without an
-   answer, ``IRQ_STATUS.PHY_FAIL`` is set and the state goes back to Reset).
+   drops and raises ``dfi_init_complete``. The PHY must drop it within
+   ``INIT_RESPONSE`` DFI clocks; without that answer ``IRQ_STATUS.PHY_FAIL``
+   is set and the state goes back to Reset. A ``dfi_init_complete`` that is
+   already low counts as dropped. The boot set becomes active when the PHY
+   raises ``dfi_init_complete``, so the later steps run on its timing.
 2. Hold RESET_n low for ``INIT_WAIT.RESET`` x 64 DFI clocks, then raise it.
 3. Wait ``INIT_WAIT.CKE`` x 64 DFI clocks, then raise CKE, then wait ``XSR``.
 4. MRW MR13 with FSP-OP and FSP-WR 0 and VRCG 0, then MR1, MR2, MR3, MR11,
    MR12, MR14 and MR22 of the boot set.
 5. ZQCAL START, wait ``ZQCAL``, ZQCAL LATCH.
-6. Enter Normal, set ``IRQ_STATUS.INIT_DONE`` and make the boot set active.
+6. Enter Normal and set ``IRQ_STATUS.INIT_DONE``.
+
+``INIT_RESPONSE`` bounds only the drop of ``dfi_init_complete``. A PHY that
+drops it and never raises it again leaves the sequencer waiting.
 
 Power-down and self-refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The channels enter power-down after ``POWER_IDLE.PD`` DFI clocks with every
 queue empty and nothing in flight (0 disables it), and leave it when a request
-arrives or a refresh or maintenance command falls due. ``CKE`` and ``XP`` hold
-across it.
+arrives or the refresh debt is above zero. ``CKE`` and ``XP`` hold across
+it. ZQ calibration, MR4 reads and software mode-register commands that fall
+due in power-down wait until the channels leave it.
 
 Self-refresh is entered after ``POWER_IDLE.SR`` x 256 idle DFI clocks (0
 disables it) or by ``CTRL.SR_ENTER``, and left when a request arrives or by
 ``CTRL.SR_EXIT``. Entry precharges all banks and issues SRE, then lowers CKE.
 Exit raises CKE, waits ``XP``, issues SRX, waits ``XSR``, and calibrates ZQ.
-Software entry is refused while another operation runs.
+``STATUS.STATE`` reads SelfRefresh from the start of the entry to the end of
+the exit's ZQ calibration, and the refresh debt does not rise in that time.
 
 Frequency switch
 ~~~~~~~~~~~~~~~~
 
 You write ``SWITCH.TARGET`` and ``SWITCH.START``. A switch to the active set
-completes at once (``IRQ_STATUS.SWITCH_DONE``). A switch while Init, Switch,
-SelfRefresh or PhyUpdate runs is refused (``IRQ_STATUS.REFUSED``). Otherwise
-the sequencer takes these steps, with the AXI ports accepting requests into the
-queues throughout:
+completes at once (``IRQ_STATUS.SWITCH_DONE``). A switch that cannot start is
+refused (see Refused operations). A switch requested while a PHY update is
+open starts when the update ends. Otherwise the sequencer takes these steps,
+with the AXI ports accepting requests into the queues throughout:
 
 1. Stop taking queued work, let issued commands and their data finish.
 2. Precharge all banks.
@@ -573,7 +586,8 @@ queues throughout:
    raises it. The target set becomes active with the new clock.
 8. Wait ``FC`` DFI clocks of the target set from the rise, issuing only
    deselects.
-9. Issue REF all banks if the debt is above zero.
+9. Issue REF all banks on each channel whose debt is above zero, until it is
+   zero or below.
 10. MRW MR13 with VRCG 0.
 11. ZQCAL START, wait ``ZQCAL``, ZQCAL LATCH, wait ``ZQLAT``.
 12. Resume traffic and set ``IRQ_STATUS.SWITCH_DONE``.
@@ -584,10 +598,10 @@ clock on a set point programmed for another set, because FSP-OP moves in step
 
 If the PHY does not drop ``dfi_init_complete`` within ``INIT_RESPONSE`` DFI
 clocks, the switch is abandoned: ``dfi_init_start`` falls, and after ``FC``
-from step 6 the sequencer writes MR13 with the old FSP-OP and VRCG 1, waits
-``FC``, writes MR13 with VRCG 0 and resumes on the old set, with
-``IRQ_STATUS.PHY_FAIL`` set. ``INIT_RESPONSE`` must be below ``FC`` of the
-active set.
+from step 6 the sequencer writes MR13 with FSP-OP and FSP-WR the old set point
+and VRCG 1, waits ``FC``, writes MR13 with VRCG 0 and resumes on the old set,
+with ``IRQ_STATUS.PHY_FAIL`` set. ``INIT_RESPONSE`` must be below ``FC`` of
+the active set.
 
 MR13 is written with FSP-OP in OP[7], FSP-WR in OP[6] and VRCG in OP[3], all
 other bits zero. The two set points alternate: each switch writes the set
@@ -603,15 +617,49 @@ left to send, and raises ``dfi_phyupd_ack`` of that channel. It holds
 acknowledge until the PHY drops the request, then resumes. It does this from
 every state. The acknowledge follows the request within ``RL + RDLAT_MAX + 8``
 DFI clocks of the active set plus the command in progress (at most
-``RFC_AB`` in Normal, at most ``FC`` during a switch). While an update is
-requested or acknowledged, ``dfi_init_start`` stays low. A request that
-arrives while ``dfi_init_start`` is high and before the PHY has dropped
-``dfi_init_complete`` makes the sequencer abandon the switch as above, and it
-then acknowledges the update.
+``RFC_AB`` in Normal, at most ``FC`` during a switch). From the clock after a
+request is seen until the update ends, ``dfi_init_start`` stays low. A
+request that arrives while ``dfi_init_start`` is high and before the PHY has
+dropped ``dfi_init_complete`` makes the sequencer abandon the switch as above,
+and it then acknowledges the update. A request that arrives after the drop
+also lowers ``dfi_init_start``; the sequencer waits for the rise of
+``dfi_init_complete``, finishes the clock change and then acknowledges.
+``STATUS.STATE`` shows PhyUpdate for an update taken in Normal, and keeps the
+running operation's state for one taken during it.
 
 The controller raises ``dfi_ctrlupd_req`` every ``CTRLUPD_INTERVAL`` x 64 DFI
-clocks (0 disables it) while the bus is idle, and drops it when the PHY has
-raised and dropped ``dfi_ctrlupd_ack``.
+clocks (0 disables it), after it has stopped issuing and drained the bus, and
+drops it when the PHY has raised and dropped ``dfi_ctrlupd_ack``, or after
+``INIT_RESPONSE`` DFI clocks without an acknowledge. Controller updates do not
+run in power-down or self-refresh.
+
+Refused operations
+~~~~~~~~~~~~~~~~~~
+
+An operation that cannot start sets ``IRQ_STATUS.REFUSED`` and changes
+nothing. The table lists the states in which each operation is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Taken in
+   * - ``CTRL.INIT_START``
+     - Reset, Normal, PowerDown (a new initialization)
+   * - ``SWITCH.START``
+     - Normal, PowerDown
+   * - ``CTRL.SR_ENTER``
+     - Normal, PowerDown
+   * - ``CTRL.SR_EXIT``
+     - SelfRefresh, its entry steps included
+   * - ``CTRL.RECOVER``
+     - Normal, PowerDown
+   * - ``MR_CMD.GO``
+     - Normal, while ``STATUS.MR_BUSY`` is clear
+
+An operation is also refused while another accepted operation waits to start.
+If one write sets several operation bits, initialization is taken first, then
+the switch, recovery and self-refresh entry, and the others are refused.
 
 Errors
 ------
@@ -626,7 +674,7 @@ Errors
    * - Address outside the DRAM window
      - DECERR, no DRAM access
    * - A read data word not returned ``RDLAT_MAX`` DFI clocks after its
-       ``dfi_rddata_en`` clock
+       ``dfi_rddata_en`` clock (late or lost)
      - The channel stops issuing, ignores read data for ``RL + RDLAT_MAX + 8``
        DFI clocks, answers every outstanding and queued read SLVERR, and logs
        the first in ``ERR_LOG``. ``STATUS.STOPPED`` and
@@ -638,8 +686,8 @@ Errors
      - ``IRQ_STATUS.PHY_FAIL``; a switch is abandoned with the old set kept
    * - Register access while ``core_clk`` is in reset
      - PSLVERR, PRDATA zero
-   * - Write to a register of the active frequency set, or of the target set
-       during a switch
+   * - Write to a register of the active frequency set outside the Reset
+       state, or of the set being started during Init or Switch
      - PSLVERR, no change
    * - Write to ``CONFIG`` outside the Reset state
      - PSLVERR, no change
@@ -862,7 +910,8 @@ Counters and the error log reset with ``core_rst_n`` only.
      -
 
 Every field resets to zero, so you program a set before you use it. Each
-timing field is at least 1.
+timing field is at least 1. In the Reset state every set can be written,
+the boot set included.
 
 Performance
 -----------
