@@ -81,6 +81,16 @@ report_design_area > $out_dir/area.rpt
 report_memories > $out_dir/memories.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/limits.rpt
 
+# Worst paths into the registers of each clock, for blocks with more than one clock
+foreach clock_name {clk aclk core_clk} {
+  if {[llength [get_clocks -quiet $clock_name]] == 0} {
+    continue
+  }
+  set clock_regs [all_registers -clock $clock_name -data_pins]
+  report_checks -path_count 1 -to $clock_regs > $out_dir/setup_paths_$clock_name.rpt
+  report_checks -path_count 200 -format end -to $clock_regs > $out_dir/setup_ends_$clock_name.rpt
+}
+
 report_results
 report_checks -path_count 1
 puts "synth: done"
