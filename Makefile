@@ -7,6 +7,8 @@ export SIM_CMD SIM_SEED_OPT SIM_PARAM_OPT SIM_RANDOM_INIT_OPT SIM_STATUS_OPT SIM
 
 TOP := lnd_llc
 RTL_FILES := rtl/lnd_llc.f
+DMC_TOP := lnd_dmc
+DMC_FILES := rtl/lnd_dmc.f
 BUILD := build
 JOBS ?= $(shell nproc)
 
@@ -15,6 +17,8 @@ JOBS ?= $(shell nproc)
 #     codes that some units do not use
 #   unused-but-set-variable: some signals are read only by the bound checkers
 #   unused-subroutine: the RAM wrapper's bit-flip task is called only by testbenches
+#   unused-def (controller only): the controller's RAM shapes use few of the macro models
+#     that rtl/macros.f lists for both blocks
 VERILATOR_LINT := verilator -Wall --lint-only -Wno-UNUSEDPARAM -f rtl/macros.f
 SLANG_LINT := slang -Weverything -Werror -Wno-unused-package-parameter \
   -Wno-unused-but-set-variable -Wno-unused-subroutine -f rtl/macros.f
@@ -23,8 +27,9 @@ SLANG_LINT := slang -Weverything -Werror -Wno-unused-package-parameter \
 
 all: lint test elab
 
-# The four lint checks run side by side, each with its output kept together
-LINT_CHECKS := lint-verilator-1024 lint-verilator-16 lint-slang lint-format
+# The lint checks of both blocks run side by side, each with its output kept together
+LINT_CHECKS := lint-verilator-1024 lint-verilator-16 lint-slang lint-dmc-verilator lint-dmc-slang \
+  lint-format
 
 lint:
 	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(LINT_CHECKS)
@@ -41,6 +46,14 @@ lint-verilator-16:
 lint-slang:
 	@echo "lint: slang on $(TOP)"
 	$(SLANG_LINT) --top $(TOP) -f $(RTL_FILES)
+
+lint-dmc-verilator:
+	@echo "lint: Verilator -Wall on $(DMC_TOP)"
+	$(VERILATOR_LINT) --top-module $(DMC_TOP) -f $(DMC_FILES)
+
+lint-dmc-slang:
+	@echo "lint: slang on $(DMC_TOP)"
+	$(SLANG_LINT) -Wno-unused-def --top $(DMC_TOP) -f $(DMC_FILES)
 
 lint-format:
 	@echo "lint: Verible formatting of the RTL and testbench"
@@ -72,19 +85,25 @@ elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_FILES) > $(BUILD)/elab/elab.log 2>&1 \
 	  || (cat $(BUILD)/elab/elab.log; exit 1)
 	@tail -5 $(BUILD)/elab/elab.log
+	@echo "elab: elaborating $(DMC_TOP) and refusing latches, loops, undriven and multiply driven nets"
+	$(ELAB_CMD) --top $(DMC_TOP) -f $(DMC_FILES) > $(BUILD)/elab/elab_dmc.log 2>&1 \
+	  || (cat $(BUILD)/elab/elab_dmc.log; exit 1)
+	@tail -5 $(BUILD)/elab/elab_dmc.log
 	@echo "elab: passed"
 
 model:
 	MODEL_BUILD_DIR=$(CURDIR)/$(BUILD)/murphi sh dv/murphi/run.sh
 
-# Full-size synthesis at the slow corner; SYNTH_TOP=lnd_slice takes one slice
+# Full-size synthesis at the slow corner; SYNTH_TOP=lnd_slice takes one slice, and
+# SYNTH_TOP=lnd_dmc the DRAM controller
 SYNTH_TOP ?= $(TOP)
-SYNTH_PARAMS ?= SetsPerSlice=1024
+SYNTH_FILES := $(if $(filter lnd_dmc%,$(SYNTH_TOP)),$(DMC_FILES),$(RTL_FILES))
+SYNTH_PARAMS ?= $(if $(filter lnd_dmc%,$(SYNTH_TOP)),,SetsPerSlice=1024)
 
 synth:
 	@mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
 	@echo "synth: $(SYNTH_TOP) with $(SYNTH_PARAMS), reports in $(BUILD)/synth/$(SYNTH_TOP)"
-	{ $(SYNTH_CMD) $(SYNTH_TOP) $(RTL_FILES) syn/$(SYNTH_TOP).sdc $(BUILD)/synth/$(SYNTH_TOP) \
+	{ $(SYNTH_CMD) $(SYNTH_TOP) $(SYNTH_FILES) syn/$(SYNTH_TOP).sdc $(BUILD)/synth/$(SYNTH_TOP) \
 	  $(JOBS) $(SYNTH_PARAMS) 2>&1; echo $$? > $(BUILD)/synth/$(SYNTH_TOP)/status; } \
 	  | tee $(BUILD)/synth/$(SYNTH_TOP)/synth.log
 	@exit $$(cat $(BUILD)/synth/$(SYNTH_TOP)/status)
