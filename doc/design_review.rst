@@ -470,3 +470,155 @@ was present before these plans and is exposed by one of their cases.
        their acks.
      - The bound of 224 cycles is stated in the slice design note (MSHRs).
        No test measures it
+
+DRAM controller
+---------------
+
+The plan of the DRAM controller was reviewed in the same way before any design
+work, by three reviewers who each hunted one kind of fault: ordinary
+operation, limits and mode changes, and the budgets. A test named here is an
+entry of ``dv/tests.list`` run by ``make test``, ``tb_dmc`` unless the name
+says otherwise. The protocol model runs are those of ``make model``
+(``doc/dmc_protocol_model.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Port 2 has one free read return slot in a pool that both channels
+       share. Both schedulers pick a read of port 2 in the same DFI clock,
+       and two lines arrive for one slot. DFI read data cannot wait, so a line
+       is lost or overwritten.
+     - high
+     - One return buffer per port and channel, each written by one channel
+       only, with 10 slots sized from the slot round trip.
+     - ``dmc_perf_one_port`` (one port streaming over both channels, every
+       line checked); the dispatcher checker's buffer-full assertion
+   * - D2
+     - Row-hit reads back to back. The picks one and two clocks after a read
+       still see the ready bits from before the read loaded tCCD, so the next
+       read comes one DFI clock early and the bursts overlap. The same breaks
+       tRRD, tFAW and two activates to one bank.
+     - high
+     - The pick masks everything that the commands picked in the last two
+       clocks affect: the column bus, the bank, the activate window and the
+       port's return slots.
+     - ``dmc_sched`` (unit test with an independent timing checker);
+       ``dmc_perf_seq`` and ``dmc_perf_random`` with the device model's
+       timing checks
+   * - D3
+     - A write-back of line L is queued below both watermarks, and the cache
+       misses L again. The read waits on the write, but the direction rules
+       keep returning to reads while other ports keep reads ready, so the read
+       and its MSHR wait without bound.
+     - high
+     - An urgent write, or an entry past the age limit, forces its direction
+       and holds it until the entry has issued, over every other rule.
+     - ``dmc_writeback_reread``; ``dmc_sched`` (urgent write under saturated
+       reads); the pipeline model's rule-off run without the forced direction
+   * - D4
+     - W1(L), then R1(L) waits on W1, then a full-line W2(L) replaces W1. R1
+       returns W2's data, loses its hazard, or waits on W2, which waits on R1.
+     - medium
+     - Queued writes are never replaced or merged.
+     - ``dmc_w1r1w2``; ``dmc_queue`` (unit test); the pipeline model's
+       rule-off run with merging
+   * - D5
+     - Port 1's master holds RREADY low. Its return slots fill, and the
+       dispatcher moves its reads into the channel queue until all 32 entries
+       are port 1's. The other ports' reads to that channel stop.
+     - medium
+     - At most 16 read entries of one port in a channel queue, counted at
+       dispatch.
+     - ``dmc_credits`` (rates of the other ports printed with and without the
+       hold)
+   * - D6
+     - The PHY returns read X late or drops a beat. The time-out answers X
+       SLVERR and the channel goes on, X's data lands on read Y, which returns
+       it with OKAY, and every later read is shifted.
+     - high
+     - A time-out stops the channel, discards read data for the longest read
+       latency, answers every outstanding read SLVERR and waits for software
+       recovery. The PHY's read latency is programmed exactly, so a lost word
+       is found at the next word.
+     - ``dmc_dropped_word``, ``dmc_switch_dropped``; ``dmc_dfi`` (unit test
+       with a lost and a late word)
+   * - D7
+     - Port 0 has a read of ID 0 queued in channel B. ``aclk`` is reset for a
+       few cycles and the port takes a new AR of ID 0 at once. The old read
+       issues and its data answers the new AR.
+     - high
+     - The core side drops the data of the port's reads, and after its reset
+       the port keeps its ready signals low until the core side reports that
+       it holds nothing of the port.
+     - ``dmc_aclk_reset`` (AR with the same ID in the first cycle after the
+       reset ends)
+   * - D8
+     - A switch from 800 MT/s to 4266: the plan changed the clock and left
+       self-refresh before writing MR13 FSP-OP, so the device ran 2133 MHz on
+       the old set point.
+     - high
+     - FSP-OP, with VRCG at high current, is written before the clock moves;
+       the clock changes inside tFC; VRCG is restored after tFC. The
+       interface specification gives the order.
+     - ``dmc_switch_pairs`` (the device model refuses a command at a clock
+       that does not match its set point); ``dmc_seq`` (unit test of the step
+       order); the sequencer model's rule-off run
+   * - D9
+     - The PHY raises ``dfi_phyupd_req`` during a switch. The sequencer has
+       no path to acknowledge it, asserts ``dfi_init_start``, and the PHY
+       never drops ``dfi_init_complete``: a hang with the DRAM in
+       self-refresh. A PHY that declines the switch hangs it the same way.
+     - high
+     - PHY updates are acknowledged from every state, ``dfi_init_start`` is
+       never raised while an update is open, and a ``dfi_init_start`` without
+       answer within a limit abandons the switch with the old set kept.
+     - ``dmc_switch_phyupd`` (an update at each step of a switch),
+       ``dmc_switch_no_answer``; ``dmc_seq``; the sequencer model's rule-off
+       runs
+   * - D10
+     - MR4 reports the 0.25x rate and the debt is +8 when a switch starts.
+       Mode-register writes, tFC and ZQ keep refresh blocked for about
+       1.7 us, and the debt reaches +9 or +10.
+     - medium
+     - REF all banks pays the debt down to zero or below before the blocked
+       steps, and a refresh due after the clock change goes first.
+     - ``dmc_switch_debt`` with the device model's debt check; the sequencer
+       model's rule-off run
+   * - D11
+     - Crossing FIFOs sized by the faster side need 8 line entries, about
+       4,900 bits each, over the 4,096-bit flop limit.
+     - medium
+     - Crossings are sized by the slower side: 4 line entries, 8 for AR and
+       B, each under 4,096 bits of flops, with the deep storage on the core
+       side.
+     - Synthesis of the controller (``make synth SYNTH_TOP=lnd_dmc``, no
+       crossing mapped to a macro); ``dmc_perf_one_port``
+   * - D12
+     - A partial write as two MASK WRITEs on a row miss takes all four command
+       slots of a line, tCCDMW paces a partial stream at 25% of peak, and a
+       16-write drain of partial lines keeps reads waiting about 480 ns.
+     - medium
+     - Fully strobed halves go as WR BL16, and write batches are bounded in
+       DFI clocks.
+     - ``dmc_perf_partial`` (rate and worst read wait printed); ``dmc_partial``
+   * - D13
+     - A port's single AR FIFO head aimed at a channel stalled by an all-bank
+       refresh also holds the port's reads to the other channel, which idles.
+     - low
+     - One AR crossing per port and channel. The head-of-line wait of writes
+       is accepted and stated.
+     - ``dmc_perf_allbank`` (figure printed)
+   * - D14
+     - The random-read figure of the plan named tFAW and tRRD as its limit. At
+       4266 they allow full rate, and tRC with bank collisions sets it, while a
+       slower part gives about 67%.
+     - low
+     - Budget corrected. tRRD and tFAW are per frequency set.
+     - ``dmc_perf_random`` and ``dmc_perf_slow``
