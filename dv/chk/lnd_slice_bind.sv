@@ -60,10 +60,12 @@ bind lnd_tag_pipe lnd_tag_pipe_chk #(
     .credit              (credit_q),
     .valid_s1            (valid_s1_q),
     .set_s1              (set_s1),
+    .issue_set_s1        (issue_set_s1_q),
     .kind_install_s1     (slot_s1_q.kind == lnd_slice_pkg::SlotInstall),
     .hit_s1              (hit_s1),
     .valid_s2            (valid_s2_q),
     .set_s2              (set_s2),
+    .issue_set_s2        (issue_set_s2_q),
     .slot_s2             (slot_s2_q),
     .state_s2            (state_s2_q),
     .hit_s2              (hit_s2_q),
@@ -100,7 +102,10 @@ bind lnd_tag_pipe lnd_tag_pipe_chk #(
     .src_set             (u_issue.src_set_s0),
     .src_rsp             (u_issue.issue_pipe_rsp_s0),
     .src_halves          (u_issue.issue_pipe_halves_s0),
-    .src_gnt             (u_issue.gnt_s0)
+    .src_partial         (u_issue.src_partial_s0),
+    .src_gnt             (u_issue.gnt_s0),
+    .urgent              (u_issue.u_arb.urgent_q),
+    .urgent_set          (u_issue.u_arb.urgent_set_q)
 );
 
 bind lnd_mshr lnd_mshr_chk u_lnd_mshr_chk (

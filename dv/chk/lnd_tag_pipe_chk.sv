@@ -24,10 +24,12 @@ module lnd_tag_pipe_chk
     input logic       [       NumPorts-1:0][CreditWidth-1:0] credit,
     input logic                                              valid_s1,
     input set_idx_t                                          set_s1,
+    input set_idx_t                                          issue_set_s1,
     input logic                                              kind_install_s1,
     input way_mask_t                                         hit_s1,
     input logic                                              valid_s2,
     input set_idx_t                                          set_s2,
+    input set_idx_t                                          issue_set_s2,
     input slot_t                                             slot_s2,
     input set_state_t                                        state_s2,
     input logic                                              hit_s2,
@@ -68,7 +70,11 @@ module lnd_tag_pipe_chk
     input set_idx_t   [     NumSources-1:0]                  src_set,
     input logic       [     NumSources-1:0]                  src_rsp,
     input halves_t    [     NumSources-1:0]                  src_halves,
-    input logic       [     NumSources-1:0]                  src_gnt
+    input logic       [     NumSources-1:0]                  src_partial,
+    input logic       [     NumSources-1:0]                  src_gnt,
+    // urgent port turn
+    input logic       [       NumPorts-1:0]                  urgent,
+    input set_idx_t                                          urgent_set
 );
 
   // Slot bounds proved on the arbiter, counted in cycles an offer waits without a grant
@@ -141,6 +147,12 @@ module lnd_tag_pipe_chk
       holder_port
   ))) |-> waiting_q[holder_port])
   else $error("lnd_tag_pipe: claim handed to queue %0d, which did not wait", holder_port);
+
+  // The S0 compares see the sets of the slots in S1 and S2
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> (issue_set_s1 == set_s1))
+  else $error("lnd_tag_pipe: S0 copy of the S1 set differs from the slot");
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s2 |-> (issue_set_s2 == set_s2))
+  else $error("lnd_tag_pipe: S0 copy of the S2 set differs from the slot");
 
   // Same-set slots are two cycles apart
   assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && valid_s2) |-> (set_s1 != set_s2))
@@ -317,6 +329,22 @@ module lnd_tag_pipe_chk
           port,
           contended_wait_q
       );
+  end
+
+  // While a port is urgent, no other port is granted its set, nor a partial write in its bank
+  for (genvar port = 0; port < NumPorts; port++) begin : g_urgent
+    logic other_turn;
+    logic same_set;
+    logic same_bank;
+
+    assign other_turn = (urgent != '0) && !urgent[port];
+    assign same_set   = src_set[SrcPort+port] == urgent_set;
+    assign same_bank  = bank_of(src_set[SrcPort+port]) == bank_of(urgent_set);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (src_gnt[SrcPort+port] && other_turn) |->
+        !(same_set || (src_partial[SrcPort+port] && same_bank)))
+    else $error("lnd_tag_pipe: port %0d granted against the urgent turn", port);
   end
 
   function automatic bit tag_evict_alloc_ok(logic alloc_valid, data_op_t op);

@@ -173,8 +173,13 @@ module lnd_tag_pipe
   // S1
   logic                          valid_s1_q;
   slot_t                         slot_s1_q;
+  set_idx_t                      issue_set_s1_q;
+  set_idx_t                      issue_set_s2_q;
   slot_data_t                    slot_data_s1_q;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   set_idx_t                      set_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          squash_s1;
   set_state_t                    state_s1;
   way_mask_t                     hit_s1;
@@ -326,7 +331,7 @@ module lnd_tag_pipe
       .flow_issue_pf_ready     (!pf_busy_q && !pf_blocked_q && pf_pool_ready),
       .flow_issue_credit       (credit_q),
       .pipe_issue_valid_s1     (valid_s1_q),
-      .pipe_issue_set_s1       (set_s1),
+      .pipe_issue_set_s1       (issue_set_s1_q),
       .pipe_issue_two_beats_s1 (rsp_s1 && (&slot_s1_q.hdr.halves)),
       .pipe_issue_port_s1      (slot_s1_q.port),
       .pipe_issue_rmw_valid    (rmw_valid),
@@ -335,7 +340,7 @@ module lnd_tag_pipe
       .pipe_issue_rmw_bank_s3  (bank_of(rmw_late_set[0])),
       .pipe_issue_reject_s2    (reject_s2 && is_port_s2),
       .pipe_issue_port_s2      (slot_s2_q.port),
-      .pipe_issue_set_s2       (set_s2),
+      .pipe_issue_set_s2       (issue_set_s2_q),
       .issue_pipe_gnt_s0       (gnt_s0),
       .issue_pipe_valid_s0     (issue_s0),
       .issue_pipe_squash_s0    (squash_s0),
@@ -416,6 +421,23 @@ module lnd_tag_pipe
       slot_data_s1_q <= slot_data_s0;
       walk_low_ge_s1_q <= walk_low_ge_s0;
       walk_low_le_s1_q <= walk_low_le_s0;
+    end
+  end
+
+  // Keep copies of the S1 and S2 sets for the S0 compares. The lookups, the state write and
+  // the decision load the slots' line addresses with 40 to 100 pins a bit, and the S0
+  // compares lead through the grant into the MSHR install and replay offers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_set_s1_q <= '0;
+      issue_set_s2_q <= '0;
+    end else begin
+      if (issue_s0) begin
+        issue_set_s1_q <= set_idx_t'(set_s0);
+      end
+      if (valid_s1_q) begin
+        issue_set_s2_q <= issue_set_s1_q;
+      end
     end
   end
 
@@ -795,9 +817,9 @@ module lnd_tag_pipe
   // Track partial writes on their way to the S6 write
   assign rmw_valid[0] = valid_s1_q && (slot_s1_q.kind == SlotPort) && slot_s1_q.hdr.write &&
       slot_s1_q.hdr.partial;
-  assign rmw_set[0] = set_s1;
+  assign rmw_set[0] = issue_set_s1_q;
   assign rmw_valid[1] = write_s2 && slot_s2_q.hdr.partial;
-  assign rmw_set[1] = set_s2;
+  assign rmw_set[1] = issue_set_s2_q;
   assign rmw_valid[4:2] = rmw_late_valid;
   assign rmw_set[4:2] = rmw_late_set;
 

@@ -15,6 +15,7 @@ module lnd_tag_pipe_arb
     input  logic      [NumSources-1:0]                  src_arb_rsp_s0,
     input  port_idx_t [NumSources-1:0]                  src_arb_port_s0,
     input  halves_t   [NumSources-1:0]                  src_arb_halves_s0,
+    input  logic      [NumSources-1:0]                  src_arb_partial_s0,
     // response queue credits
     input  logic      [  NumPorts-1:0][CreditWidth-1:0] credit_arb_count,
     // slot in S1
@@ -79,15 +80,15 @@ module lnd_tag_pipe_arb
           !beat_clash;
     end
 
-    // Keep other ports off the urgent port's set, and their writes off its bank, because a
-    // partial write in S3 holds the whole bank
+    // Keep other ports off the urgent port's set, and their partial writes off its bank,
+    // because the read-modify-write of a partial write holds the whole bank at S3
     for (int port = 0; port < NumPorts; port++) begin
       logic same_set;
       logic same_bank;
       same_set  = src_arb_set_s0[SrcPort+port] == urgent_set_q;
       same_bank = bank_of(src_arb_set_s0[SrcPort+port]) == bank_of(urgent_set_q);
       if (urgent_any && !urgent_q[port] &&
-          (same_set || (!src_arb_rsp_s0[SrcPort+port] && same_bank))) begin
+          (same_set || (src_arb_partial_s0[SrcPort+port] && same_bank))) begin
         eligible[SrcPort+port] = 1'b0;
       end
     end

@@ -55,6 +55,7 @@ module lnd_tag_pipe_issue
 
   logic     [NumSources-1:0] src_valid_s0;
   set_idx_t [NumSources-1:0] src_set_s0;
+  logic     [NumSources-1:0] src_partial_s0;
   logic     [NumSources-1:0] gnt_s0;
 
   function automatic set_idx_t set_idx(line_addr_t line_addr);
@@ -71,6 +72,8 @@ module lnd_tag_pipe_issue
 
   // Gather the candidates: install, replay, walk, prefill, then the port queues
   always_comb begin
+    src_partial_s0 = '0;
+
     src_valid_s0[SrcInstall] = mshr_issue_install_valid;
     src_set_s0[SrcInstall] = set_idx(mshr_issue_install.line_addr);
     issue_pipe_rsp_s0[SrcInstall] = 1'b0;
@@ -108,6 +111,8 @@ module lnd_tag_pipe_issue
       issue_pipe_rsp_s0[SrcPort+port] = !xbar_issue_req[port].hdr.write;
       issue_pipe_port_s0[SrcPort+port] = port_idx_t'(port);
       issue_pipe_halves_s0[SrcPort+port] = xbar_issue_req[port].hdr.halves;
+      src_partial_s0[SrcPort+port] = xbar_issue_req[port].hdr.write &&
+          xbar_issue_req[port].hdr.partial;
     end
   end
 
@@ -123,6 +128,7 @@ module lnd_tag_pipe_issue
       .src_arb_rsp_s0       (issue_pipe_rsp_s0),
       .src_arb_port_s0      (issue_pipe_port_s0),
       .src_arb_halves_s0    (issue_pipe_halves_s0),
+      .src_arb_partial_s0   (src_partial_s0),
       .credit_arb_count     (flow_issue_credit),
       .pipe_arb_valid_s1    (pipe_issue_valid_s1),
       .pipe_arb_set_s1      (pipe_issue_set_s1),
