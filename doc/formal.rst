@@ -183,10 +183,12 @@ Walk slot
 The harness holds the slot arbiter of the tag pipeline at full size and builds
 the state it reads from its own grants: the slot in S1 with its set, port and
 two-beat flag, and the partial writes tracked from S1 to S5 with the bank of
-the one in S3. A granted port slot may be squashed, and a partial write may
-leave the tracking at S1 or S2, as a reject does. Every candidate is free
-and may change in any cycle, with sets drawn from eight sets of all four
-banks, except that the walker holds its offer unchanged until it is granted.
+the one in S3. Each port candidate carries a free partial bit, which only a
+write may have, and a granted partial write enters the tracking. A granted
+port slot may be squashed, and a partial write may leave the tracking at S1
+or S2, as a reject does. Every candidate is free and may change in any
+cycle, with sets drawn from eight sets of all four banks, except that the
+walker holds its offer unchanged until it is granted.
 The state clear is done.
 
 The walker is granted a slot within 9 cycles of its offer: it waits at most 8
@@ -202,14 +204,14 @@ Port slot
 The same harness follows the request of one port, which stays offered
 unchanged until it issues, as the input queue presents it. A rewind that
 replaces it starts a new wait. The other port queues may withdraw their
-requests for a while, but each presents the same request until it is granted,
-unless it had a grant in the last three cycles, whose reject at S2 may rewind
-the queue. The downstream answers in time: the followed port's response credit
-never falls while its request waits (only its own slots take that credit) and
-is short for at most 4 cycles in a row. Installs, replays and prefill are not
-offered, because they go ahead of every port by design and their number is
-bounded by the MSHRs and the prefill queue, not by the arbiter. The walker may
-offer a slot in any set.
+requests for a while, but each presents the same request, with its partial
+bit, until it is granted, unless it had a grant in the last three cycles,
+whose reject at S2 may rewind the queue. The downstream answers in time: the
+followed port's response credit never falls while its request waits (only its
+own slots take that credit) and is short for at most 4 cycles in a row.
+Installs, replays and prefill are not offered, because they go ahead of every
+port by design and their number is bounded by the MSHRs and the prefill
+queue, not by the arbiter. The walker may offer a slot in any set.
 
 The arbiter makes a port queue urgent once it has waited 4 cycles with credit,
 one queue at a time and in turn, as the slice notes describe. Two proofs bound
@@ -254,7 +256,9 @@ a request to another set in the cycles between. While port 3's slot holds set
 X in S1, only port 1 is eligible, and its grant moves the pointer past port 0,
 so port 3 is granted ahead of port 0 whenever set X is free. Holding the other
 ports off the set alone is not enough either, because their partial writes to
-other sets of the bank hold the bank at S3 (fault f09).
+other sets of the bank hold the bank at S3 (fault f09). Their reads and
+whole-granule writes to other sets of the bank are not held, because they
+never hold the bank beyond their own S3 cycle.
 
 Checker assertions
 ------------------
@@ -283,7 +287,8 @@ Checker assertions
      - ``lnd_tag_pipe_chk``: the walker waits fewer than 9 cycles, and a port
        request with credit, with no install, replay or prefill offered, waits
        fewer than 13 cycles if no other candidate is in its bank and fewer
-       than 44 cycles otherwise
+       than 44 cycles otherwise. While a port is urgent, no other port is
+       granted a request to its set or a partial write to its bank
 
 Planted faults
 --------------
@@ -333,15 +338,16 @@ Planted faults
      - FAIL, caught
    * - f09
      - Port slot under contention
-     - ``lnd_tag_pipe_arb``: other ports' writes are held off the urgent
-       port's set only, not its bank
+     - ``lnd_tag_pipe_arb``: other ports' partial writes are held off the
+       urgent port's set only, not its bank
      - FAIL, caught
 
-The checker assertions were run against four of the faults, each on a copy,
+The checker assertions were run against five of the faults, each on a copy,
 in the simulator. Faults f04 and f08 each fail crossbar test ``xbar_small``
 through the input queue's reference queue and also its data issue pointer
 check. Fault f05 fails port test ``port_1`` through the reorder buffer
 reference (and the RLAST check), and f06 fails slice test ``slice_1`` through
-the walk slot bound alone.
+the walk slot bound alone. Fault f09 fails ``slice_1`` and ``top_contention``
+through the urgent turn assertion.
 
 .. include:: formal_hazards.rst

@@ -65,14 +65,26 @@ request with enough response credit and is not granted. The count is cleared
 by a grant, so a request that a reject rewinds waits anew. A queue that has waited 4 such cycles
 may become urgent. One queue is urgent at a time, and the waiting queues take
 that turn in round-robin order. While a queue is urgent, the other queues'
-requests to its set and their writes to its bank are not eligible, and the
-urgent queue is granted ahead of the other queues whenever it is eligible (the
-grant also counts as its round-robin turn). Writes are held off the whole bank
-because a partial write holds its bank at S3. The urgent turn ends when the
-queue is granted or stops offering its request, a credit shortage included.
+requests to its set and their partial writes to its bank are not eligible, and
+the urgent queue is granted ahead of the other queues whenever it is eligible
+(the grant also counts as its round-robin turn). Partial writes are held off
+the whole bank because a partial write in S3 keeps every slot to its bank from
+issuing, so that no S3 access meets its S6 write. The arbiter takes the
+partial bit from the request header (``hdr.partial`` of a write), before the
+hit is known, so a partial write that will miss is held too. Reads and
+whole-granule writes use the bank in their S3 cycle only and stay eligible.
+The urgent turn ends when the queue is granted or stops offering its request,
+a credit shortage included.
 Installs, replays, prefill and an urgent walker still go first. The set of the
 urgent queue is registered, so the compare sits beside the other set compares
 at S0. The bounds this gives are proved in :doc:`formal` (Port slot).
+
+The set compares at S0 read copies of the S1 and S2 sets that are kept for
+them alone. The MSHR and eviction buffer lookups, the state write and the
+decision load each bit of the slots' line addresses with 40 to 100 pins, and
+the path from these compares runs through the grant into the MSHR install and
+replay offers. The tag pipeline checker compares each copy with its slot's
+set.
 
 Tables
 ~~~~~~
@@ -576,13 +588,15 @@ Checkers
        the AXI4 master handshakes
    * - ``lnd_tag_pipe_chk``
      - Only a valid line dirty, no slot before the clear ends, the queue
-       protocol and pool holds, same-set slots two cycles apart, one hit way
+       protocol and pool holds, the S0 copies of the S1 and S2 sets equal to
+       the slots' sets, same-set slots two cycles apart, one hit way
        at most, the victim inside the mask and never reserved, installs and
        replays in their own way, S3 and S6 on different banks, the
        partial-write hold, one response beat per port and cycle, the walk
        and prefill slot rules, occupancy events equal to the state change,
-       the credit flag, and the walk and port slot bounds of the formal
-       proofs
+       the credit flag, no grant of the urgent port's set or of a partial
+       write in its bank to another port, and the walk and port slot bounds
+       of the formal proofs
    * - ``lnd_mshr_chk``
      - One MSHR per line outside Ack, the free count, updates only to
        entries in a fitting phase, no merge or second install after the

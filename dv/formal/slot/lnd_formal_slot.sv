@@ -18,10 +18,10 @@ module lnd_formal_slot
     input logic      [NumSources-1:0]                  src_rsp,
     input port_idx_t [NumSources-1:0]                  src_port,
     input halves_t   [NumSources-1:0]                  src_halves,
+    input logic      [NumSources-1:0]                  src_partial,
     input logic      [  NumPorts-1:0][CreditWidth-1:0] credit,
     // pipeline events the arbiter does not decide
     input logic                                        squash_s0,
-    input logic                                        partial_s0,
     input logic                                        squash_s1,
     input logic                                        reject_s2,
     // the port whose request is followed
@@ -58,7 +58,8 @@ module lnd_formal_slot
   always_ff @(posedge clk) started_q <= 1'b1;
   always_comb assume (rst_n == started_q);
 
-  // Candidates use eight sets of all four banks; installs, walks and prefill answer nothing
+  // Candidates use eight sets of all four banks; installs, walks and prefill answer nothing,
+  // and only port writes may be partial
   always_comb begin
     for (int src = 0; src < NumSources; src++) begin
       src_set[src]  = set_idx_t'(src_set_low[src]);
@@ -73,6 +74,7 @@ module lnd_formal_slot
     assume (!src_rsp[SrcInstall] && !src_rsp[SrcWalk] && !src_rsp[SrcPrefill]);
     for (int src = 0; src < NumSources; src++) begin
       assume (!src_rsp[src] || src_halves[src] != '0);
+      assume (!src_partial[src] || (src >= SrcPort && !src_rsp[src]));
     end
     if (!FixedSources) begin
       assume (!src_valid[SrcInstall] && !src_valid[SrcReplay] && !src_valid[SrcPrefill]);
@@ -90,6 +92,7 @@ module lnd_formal_slot
       .src_arb_rsp_s0       (src_rsp),
       .src_arb_port_s0      (arb_port),
       .src_arb_halves_s0    (src_halves),
+      .src_arb_partial_s0   (src_partial),
       .credit_arb_count     (credit),
       .pipe_arb_valid_s1    (valid_s1_q),
       .pipe_arb_set_s1      (set_s1_q),
@@ -103,7 +106,7 @@ module lnd_formal_slot
       .arb_pipe_valid_s0    (arb_valid)
   );
 
-  // Take the granted slot into S1; a port slot may be squashed or be a partial write
+  // Take the granted slot into S1; a port slot may be squashed
   always_comb begin
     gnt_any = |gnt;
     gnt_set = '0;
@@ -127,7 +130,7 @@ module lnd_formal_slot
       rmw_valid_q <= '0;
     end else begin
       valid_s1_q <= gnt_any && !(squash_s0 && gnt_port_slot);
-      partial_s1_q <= gnt_port_slot && !gnt_rsp && partial_s0;
+      partial_s1_q <= |(gnt & src_partial);
       set_s1_q <= gnt_set;
       two_beats_s1_q <= gnt_rsp && (&gnt_halves);
       port_s1_q <= gnt_port;
@@ -154,6 +157,7 @@ module lnd_formal_slot
   logic [NumSources-1:0] gnt_qq;
   logic [NumSources-1:0][2:0] offer_set_q;
   logic [NumSources-1:0] offer_rsp_q;
+  logic [NumSources-1:0] offer_partial_q;
   port_idx_t [NumSources-1:0] offer_port_q;
   halves_t [NumSources-1:0] offer_halves_q;
 
@@ -176,6 +180,7 @@ module lnd_formal_slot
       if (src_valid[src]) begin
         offer_set_q[src] <= src_set_low[src];
         offer_rsp_q[src] <= src_rsp[src];
+        offer_partial_q[src] <= src_partial[src];
         offer_port_q[src] <= src_port[src];
         offer_halves_q[src] <= src_halves[src];
       end
@@ -188,10 +193,12 @@ module lnd_formal_slot
         assume (src_valid[src] && src_set_low[src] == offer_set_q[src]);
         assume (src_rsp[src] == offer_rsp_q[src] && src_port[src] == offer_port_q[src]);
         assume (src_halves[src] == offer_halves_q[src]);
+        assume (src_partial[src] == offer_partial_q[src]);
       end
       if (hold_q[src] && src_valid[src] && src >= SrcPort) begin
         assume (src_set_low[src] == offer_set_q[src] && src_rsp[src] == offer_rsp_q[src]);
         assume (src_halves[src] == offer_halves_q[src]);
+        assume (src_partial[src] == offer_partial_q[src]);
       end
     end
   end
