@@ -80,6 +80,27 @@ slot that cleans and invalidates one valid way, and it is rejected while no
 eviction entry is free. The walk model replaces this walk with the walk slot of
 the interface specification.
 
+Stored states
+-------------
+
+The message and pipeline models store each state once up to a renaming of
+parts that are interchangeable. After every step the message model sorts its
+MSHRs (busy ones first, by line) and its eviction entries (live ones first, by
+age) and renames every reference to them. The pipeline model sorts its
+eviction entries in the same way, but it only moves free MSHRs behind the busy
+ones, because its install and replay arbiters take the lowest busy MSHR and a
+sort by line would change their choice. It also clears the wake-up flag of a
+queue that has no slot in S1 or S2, since the queue's next issue clears that
+flag before anything reads it. Its first request comes from port 0, and the two
+start states give the first turn of the round robin to either port. Both
+models forget the line and mask of a finished write and the mask of a finished
+read, which no later step reads.
+
+These reductions leave out no behaviour. Every state that is not stored is a
+renamed copy of a stored one, or differs from one only in a field that is never
+read again. A trace can therefore show an MSHR or an eviction entry under
+another index from one step to the next.
+
 Walk model
 ----------
 
@@ -192,27 +213,21 @@ second table.
 Results
 -------
 
-The figures below were measured with ``make model`` and two verifier threads
-(``MODEL_THREADS=2``), one run after another, on an 8-core machine shared with
-other jobs at a load average of 25 to 35. The times are therefore upper bounds,
-and with every core the runs are faster. Every copy with a rule switched off
-found its counterexample within 90 seconds, and the whole script took about 25
-minutes. If a run takes longer than five minutes on your machine, set
-``TOTAL_REQS`` to 3 in the message and pipeline models, which cuts each state
-space more than tenfold, and give the walk model fewer commands per run
-(``FIRST_CMD`` and ``LAST_CMD``).
+The figures below were measured with ``dv/murphi/run.sh``, as ``make model``
+runs it, on an 8-core machine shared with other jobs at a load average of 6 to
+15. Every run used two verifier threads (``MODEL_THREADS=2``), and some ran
+next to other model runs, so the times are upper bounds. Before the reductions
+of Stored states the message and pipeline models had 1,112,175 and 5,402,803
+states, and took 155 s with two threads and 348 s with one thread on the same
+machine at a load average of 3 to 7. If a run takes longer than five minutes
+on your machine, set ``TOTAL_REQS`` to 3 in the message and pipeline models,
+which cuts each state space more than tenfold, and give the walk model fewer
+commands per run (``FIRST_CMD`` and ``LAST_CMD``).
 
-The message and pipeline rows were measured again after the replay rule was
-narrowed to the ports that have a read target in the MSHR (see Replay phase
-below). These two runs shared the machine at a load average of 45 to 66, and
-the message model got about a fifth of a core, so their times are not
-comparable with the others. Their state counts changed by less than 4%
-(1,132,334 and 5,237,257 with the old rule). Both find no error, and the copies
-with the rule switched off still find reversed same-ID reads
-(``pipe_no_replay_block`` in 41 s). A copy of the pipeline model with an error
-placed where a port without a read target hits the line of a replaying MSHR
-reached that error in 80 s, so the models explore the requests that the narrower
-rule lets through.
+A copy of the pipeline model with an error placed where a port without a read
+target hits the line of a replaying MSHR reached that error in 80 s before the
+reductions, so the models explore the requests that the narrower replay rule
+(see Replay phase below) lets through. That copy was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -226,26 +241,121 @@ rule lets through.
    * - Message
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 4 requests,
        1 walk
-     - 1,112,175
-     - 1,596 s (see below)
+     - 819,788
+     - 149 s
      - No error
    * - Pipeline
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 4 requests,
        1 walk, response queue depth 1
-     - 5,402,803
-     - 366 s (see below)
+     - 2,852,238
+     - 100 s
      - No error
    * - Walk (``walk_part``)
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 2 requests,
        9 start states for each of clean and invalidate of a partition
      - 3,868,617
-     - 176 s
+     - 172 s
      - No error, every cover point reached
    * - Walk (``walk_range``)
      - The same, for clean and invalidate of a range and for a reclaim
      - 3,978,229
-     - 176 s
+     - 156 s
      - No error, every cover point reached
+
+Every copy with a rule switched off found its counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ``msg_no_victim_guard``
+     - 2,260,989
+     - 131 s
+     - Counterexample found
+   * - ``msg_no_replay_block``
+     - 75,787
+     - 3 s
+     - Counterexample found
+   * - ``msg_no_rearm``
+     - 128,591
+     - 6 s
+     - Counterexample found
+   * - ``msg_no_aw_order``
+     - 12,929
+     - 0 s
+     - Counterexample found
+   * - ``msg_no_b_order``
+     - 326,653
+     - 28 s
+     - Counterexample found
+   * - ``pipe_no_set_gap``
+     - 53,093
+     - 2 s
+     - Counterexample found
+   * - ``pipe_no_forward``
+     - 110,527
+     - 4 s
+     - Counterexample found
+   * - ``pipe_no_install_reject``
+     - 297,079
+     - 10 s
+     - Counterexample found
+   * - ``pipe_no_retire_forward``
+     - 168,496
+     - 5 s
+     - Counterexample found
+   * - ``pipe_no_victim_guard``
+     - 104,783
+     - 3 s
+     - Counterexample found
+   * - ``pipe_no_replay_block``
+     - 1,985,091
+     - 55 s
+     - Counterexample found
+   * - ``pipe_no_late_reserve``
+     - 107,400
+     - 4 s
+     - Counterexample found
+   * - ``pipe_no_wake_window``
+     - 108,952
+     - 3 s
+     - Counterexample found
+   * - ``walk_no_writeback``
+     - 9,950
+     - 0 s
+     - Counterexample found
+   * - ``walk_no_left``
+     - 167,461
+     - 6 s
+     - Counterexample found
+   * - ``walk_no_recheck_dirty``
+     - 1,970,055
+     - 77 s
+     - Counterexample found
+   * - ``walk_no_recheck_match``
+     - 2,207,638
+     - 62 s
+     - Counterexample found
+   * - ``walk_no_reserved``
+     - 186,239
+     - 4 s
+     - Counterexample found
+   * - ``walk_no_keep_resv``
+     - 33,571
+     - 1 s
+     - Counterexample found
+   * - ``walk_no_drain_all``
+     - 501,924
+     - 11 s
+     - Counterexample found
+   * - ``walk_no_drain_retire``
+     - 2,616,305
+     - 69 s
+     - Counterexample found
 
 Rules for the specification
 ---------------------------
@@ -382,7 +492,8 @@ What the models leave out
 -------------------------
 
 The models were cut down to keep each run within five minutes. They leave out the
-following, which the slice and top-level tests must cover.
+following, which the slice and top-level tests must cover. The reductions of
+Stored states above leave out nothing more.
 
 * The data array stages S3 to S6. Data is read and written at S2, so the
   read-modify-write of a partial write, its set block and its bank conflict are not

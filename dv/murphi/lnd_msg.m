@@ -294,6 +294,13 @@ begin
     elsif older_done then
       undefine port[p].req[s];
       port[p].req[s].st := R_DONE;
+    else
+      -- keep only what an older read of the port compares with
+      undefine port[p].req[s].mask;
+      if !is_read(port[p].req[s].op) then
+        undefine port[p].req[s].line;
+        undefine port[p].req[s].seen;
+      end;
     end;
   end;
 end;
@@ -455,6 +462,62 @@ end;
 procedure reject(p : port_t);
 begin
   port[p].req[port[p].head].st := R_ASLEEP;
+end;
+
+-- Entries of one table are interchangeable. Keep busy MSHRs first in line order
+-- and live eviction entries in age order, so each state is stored once.
+function mshr_after(a : mshr_t; b : mshr_t) : boolean;
+begin
+  if mshr[a].phase = M_FREE then
+    return mshr[b].phase != M_FREE;
+  end;
+  return mshr[b].phase != M_FREE & mshr[a].line > mshr[b].line;
+end;
+
+function evict_after(a : evict_t; b : evict_t) : boolean;
+begin
+  if ev[a].st = E_FREE then
+    return ev[b].st != E_FREE;
+  end;
+  return ev[b].st != E_FREE & ev[a].age > ev[b].age;
+end;
+
+procedure canonical();
+var mr : mshr_rec_t; er : evict_rec_t; flag : boolean;
+begin
+  for pass : 1..NUM_MSHRS-1 do
+    for a : 0..NUM_MSHRS-2 do
+      if mshr_after(a, a+1) then
+        mr := mshr[a];
+        mshr[a] := mshr[a+1];
+        mshr[a+1] := mr;
+        flag := fill_msg[a];
+        fill_msg[a] := fill_msg[a+1];
+        fill_msg[a+1] := flag;
+      end;
+    end;
+  end;
+  for pass : 1..NUM_EVICT-1 do
+    for a : 0..NUM_EVICT-2 do
+      if evict_after(a, a+1) then
+        er := ev[a];
+        ev[a] := ev[a+1];
+        ev[a+1] := er;
+        flag := b_msg[a];
+        b_msg[a] := b_msg[a+1];
+        b_msg[a+1] := flag;
+        for m : mshr_t do
+          if mshr[m].phase = M_COPY then
+            if mshr[m].src = a then
+              mshr[m].src := a+1;
+            elsif mshr[m].src = a+1 then
+              mshr[m].src := a;
+            end;
+          end;
+        end;
+      end;
+    end;
+  end;
 end;
 
 -- Start state
@@ -642,6 +705,7 @@ ruleset p : port_t; op : op_t; x : line_t; mk : mask_t; v : way_t do
         end;
       end;
     end;
+    canonical();
   end;
 end;
 
@@ -686,6 +750,7 @@ ruleset m : mshr_t do
     if ev[e].st = E_BDONE then
       free_evict_entry(e);
     end;
+    canonical();
   end;
 
   rule "MSHR installs its line"
@@ -738,6 +803,7 @@ ruleset m : mshr_t do
       mshr[m].phase := M_REPLAY;
       wake();
     end;
+    canonical();
   end;
 
   rule "non-allocating MSHR answers its read"
@@ -746,6 +812,7 @@ ruleset m : mshr_t do
   begin
     serve_read(mshr[m].tgt[0].port, mshr[m].tgt[0].slot, mshr[m].buf);
     free_mshr_entry(m);
+    canonical();
   end;
 end;
 
@@ -790,6 +857,7 @@ ruleset m : mshr_t; v : way_t do
       end;
       start_fetch(m);
     end;
+    canonical();
   end;
 end;
 
@@ -812,6 +880,7 @@ ruleset w : way_t do
     undefine way[w].line;
     undefine way[w].data;
     walks := walks - 1;
+    canonical();
   end;
 end;
 
@@ -879,6 +948,7 @@ ruleset e : evict_t do
     else
       free_evict_entry(e);
     end;
+    canonical();
   end;
 end;
 

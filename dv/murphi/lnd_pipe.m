@@ -165,11 +165,12 @@ begin
 end;
 
 -- Requests offered: the consume-once bit makes any miss non-allocating, and full
--- writes are left to the message model. Lines are symmetric, so the first request
--- is to line 0.
-function request_offered(op : op_t; x : line_t; mk : mask_t) : boolean;
+-- writes are left to the message model. Lines and ports are symmetric, so the
+-- first request is port 0 to line 0, and the start state gives either port the
+-- first turn of the round robin.
+function request_offered(p : port_t; op : op_t; x : line_t; mk : mask_t) : boolean;
 begin
-  if made = 0 & x != 0 then
+  if made = 0 & (p != 0 | x != 0) then
     return false;
   end;
   if mk = MASK_ALL then
@@ -413,6 +414,13 @@ begin
     elsif older_done then
       undefine port[p].req[s];
       port[p].req[s].st := R_DONE;
+    else
+      -- keep only what an older read of the port compares with
+      undefine port[p].req[s].mask;
+      if !is_read(port[p].req[s].op) then
+        undefine port[p].req[s].line;
+        undefine port[p].req[s].seen;
+      end;
     end;
   end;
 end;
@@ -537,8 +545,93 @@ begin
   sl.valid := false;
 end;
 
+-- Entries of one table are interchangeable. Busy MSHRs are kept first in their
+-- own order, because the install and replay arbiters take the lowest busy one,
+-- and live eviction entries in age order, so each state is stored once. Wake-up
+-- flags of queues with nothing in flight are cleared for the same reason.
+procedure rename_mshr(a : mshr_t; b : mshr_t);
+begin
+  if s1.valid & (s1.kind = K_INSTALL | s1.kind = K_REPLAY) then
+    if s1.mshr = a then
+      s1.mshr := b;
+    elsif s1.mshr = b then
+      s1.mshr := a;
+    end;
+  end;
+  if s2.valid then
+    if s2.kind = K_INSTALL | s2.kind = K_REPLAY then
+      if s2.mshr = a then
+        s2.mshr := b;
+      elsif s2.mshr = b then
+        s2.mshr := a;
+      end;
+    end;
+    if s2.mmatch = a then
+      s2.mmatch := b;
+    elsif s2.mmatch = b then
+      s2.mmatch := a;
+    end;
+  end;
+end;
+
+procedure canonical();
+var mr : mshr_rec_t; er : evict_rec_t; flag : boolean;
+begin
+  -- a wake-up matters only to a queue with a slot in S1 or S2
+  for p : port_t do
+    if !(s1.valid & s1.kind = K_PORT & s1.port = p)
+       & !(s2.valid & s2.kind = K_PORT & s2.port = p) then
+      port[p].woken := false;
+    end;
+  end;
+  if !(s1.valid & s1.kind = K_WALK) & !(s2.valid & s2.kind = K_WALK) then
+    walk_woken := false;
+  end;
+
+  for pass : 1..NUM_MSHRS-1 do
+    for a : 0..NUM_MSHRS-2 do
+      if mshr[a].phase = M_FREE & mshr[a+1].phase != M_FREE then
+        mr := mshr[a];
+        mshr[a] := mshr[a+1];
+        mshr[a+1] := mr;
+        flag := fill_msg[a];
+        fill_msg[a] := fill_msg[a+1];
+        fill_msg[a+1] := flag;
+        rename_mshr(a, a+1);
+      end;
+    end;
+  end;
+  for pass : 1..NUM_EVICT-1 do
+    for a : 0..NUM_EVICT-2 do
+      if (ev[a].st = E_FREE & ev[a+1].st != E_FREE)
+         | (ev[a].st != E_FREE & ev[a+1].st != E_FREE & ev[a].age > ev[a+1].age) then
+        er := ev[a];
+        ev[a] := ev[a+1];
+        ev[a+1] := er;
+        for m : mshr_t do
+          if mshr[m].phase = M_COPY then
+            if mshr[m].src = a then
+              mshr[m].src := a+1;
+            elsif mshr[m].src = a+1 then
+              mshr[m].src := a;
+            end;
+          end;
+        end;
+        if s2.valid then
+          if s2.ematch = a then
+            s2.ematch := a+1;
+          elsif s2.ematch = a+1 then
+            s2.ematch := a;
+          end;
+        end;
+      end;
+    end;
+  end;
+end;
+
 -- Start state
 
+ruleset first : port_t do
 startstate
 begin
   for p : port_t do
@@ -554,7 +647,7 @@ begin
     port[p].credit := true;
     port[p].rsp := false;
   end;
-  rr := 0;
+  rr := first;
   for w : way_t do
     undefine tag[w];
     undefine cdata[w];
@@ -590,12 +683,13 @@ begin
   walk_woken := false;
   made := 0;
 end;
+end;
 
 -- Ports queue requests
 
 ruleset p : port_t; op : op_t; x : line_t; mk : mask_t do
   rule "port queues a request"
-    port[p].made < REQS_PER_PORT & made < TOTAL_REQS & request_offered(op, x, mk)
+    port[p].made < REQS_PER_PORT & made < TOTAL_REQS & request_offered(p, op, x, mk)
   ==>
   begin
     made := made + 1;
@@ -658,6 +752,7 @@ ruleset m : mshr_t do
     if ev[e].st = E_BDONE then
       free_evict_entry(e);
     end;
+    canonical();
   end;
 
   rule "non-allocating MSHR answers its read"
@@ -670,6 +765,7 @@ ruleset m : mshr_t do
     port[p].credit := false;
     port[p].rsp := true;
     free_mshr_entry(m);
+    canonical();
   end;
 end;
 
@@ -693,6 +789,7 @@ ruleset e : evict_t do
     else
       free_evict_entry(e);
     end;
+    canonical();
   end;
 end;
 
@@ -1207,6 +1304,7 @@ ruleset v : way_t do
 
     s1 := n1;
     s2 := n2;
+    canonical();
   end;
 end;
 
