@@ -93,6 +93,8 @@ run() {
       grep -a -E '^(Rule|Startstate) ' "$out/$name.log" | sed -e 's/^Rule //' -e 's/^/    /' -e 's/ fired\.$//'
       grep -a -A2 'error trace for' "$out/$name.log" | sed -n 3p \
         | sed -e 's/^[[:space:]]*/    -> /' -e 's/[^ ]*[.]m:[0-9.-]*: //'
+      grep -a 'liveness property ".*" violated' "$out/$name.log" | head -n 1 \
+        | sed -e 's/^[[:space:]]*/    -> /'
     else
       echo "FAIL  expected counterexample \"$expect\" not found"
       failed=$((failed + 1))
@@ -136,6 +138,43 @@ run walk_no_reserved lnd_walk FIX_WALK_RESERVED "$walk" FIRST_CMD=0 LAST_CMD=1
 run walk_no_keep_resv lnd_walk FIX_WALK_KEEP_RESV "$ownership" FIRST_CMD=0 LAST_CMD=1
 run walk_no_drain_all lnd_walk FIX_DRAIN_ALL "$walk" FIRST_CMD=0 LAST_CMD=1
 run walk_no_drain_retire lnd_walk FIX_DRAIN_RETIRE "deadlock\\|walk completes" FIRST_CMD=0 LAST_CMD=1
+
+# DRAM controller models
+dmc_data='last write accepted before it\|reach DRAM out of order\|DRAM holds the last accepted write'
+dmc_order='same-ID reads return out of order\|B out of write order'
+dmc_progress='every request completes\|deadlock'
+device='command \|REF all banks with\|MRW with\|SRE with\|SRX outside\|ZQCAL LATCH without\|clock changed\|operating set point\|without VRCG'
+seq_progress='every operation ends\|deadlock\|not acknowledged within the limit'
+
+run dmc_pipe lnd_dmc_pipe - -
+run dmc_seq lnd_dmc_seq - -
+
+run dmc_pipe_no_read_hazard lnd_dmc_pipe FIX_READ_HAZARD "$dmc_data"
+run dmc_pipe_no_write_hazard lnd_dmc_pipe FIX_WRITE_HAZARD "$dmc_data"
+run dmc_pipe_no_write_order lnd_dmc_pipe FIX_WRITE_ORDER "$dmc_data"
+run dmc_pipe_no_merge_ban lnd_dmc_pipe FIX_NO_MERGE "$dmc_data"
+run dmc_pipe_no_pick_clear lnd_dmc_pipe FIX_PICK_CLEAR "$dmc_progress"
+run dmc_pipe_no_early_b lnd_dmc_pipe FIX_EARLY_B "$dmc_order"
+run dmc_pipe_no_force lnd_dmc_pipe FIX_FORCE_DIRECTION "$dmc_progress"
+run dmc_pipe_no_force_ready lnd_dmc_pipe FIX_FORCE_READY "$dmc_progress"
+run dmc_pipe_no_id_order lnd_dmc_pipe FIX_SAME_ID_ORDER "$dmc_order"
+run dmc_pipe_no_id_hold lnd_dmc_pipe FIX_ID_CHANNEL_HOLD "$dmc_order"
+run dmc_pipe_no_count_at_r lnd_dmc_pipe FIX_COUNT_AT_R "$dmc_order"
+run dmc_pipe_no_return_slot lnd_dmc_pipe FIX_RETURN_SLOT "return slot"
+run dmc_pipe_no_purge lnd_dmc_pipe FIX_PURGE "accepted before the port reset"
+
+run dmc_seq_no_fsp_before_clock lnd_dmc_seq FIX_FSP_BEFORE_CLOCK "$device"
+run dmc_seq_no_vrcg lnd_dmc_seq FIX_VRCG "$device"
+run dmc_seq_no_fsp_wr lnd_dmc_seq FIX_FSP_WR "$device"
+run dmc_seq_no_paydown lnd_dmc_seq FIX_SWITCH_PAYDOWN "refresh debt"
+run dmc_seq_no_fc_wait lnd_dmc_seq FIX_FC_WAIT "$device"
+run dmc_seq_no_reselect lnd_dmc_seq FIX_ABANDON_RESELECT "$device"
+run dmc_seq_no_init_timeout lnd_dmc_seq FIX_INIT_TIMEOUT "$seq_progress"
+run dmc_seq_no_update_any_state lnd_dmc_seq FIX_UPDATE_ANY_STATE "$seq_progress"
+run dmc_seq_no_init_update lnd_dmc_seq FIX_NO_INIT_DURING_UPDATE "while a PHY update is open"
+run dmc_seq_no_pd_wake lnd_dmc_seq FIX_PD_REFRESH_WAKE "refresh debt"
+run dmc_seq_no_refuse lnd_dmc_seq FIX_REFUSE_BUSY "$device"
+run dmc_seq_no_mrr_state lnd_dmc_seq FIX_MRR_STATE "$device"
 
 echo "$passed passed, $failed failed"
 if [ $failed -ne 0 ]; then
