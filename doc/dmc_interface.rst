@@ -195,6 +195,9 @@ that write's data or a later one.
    * - A partial write followed by a full-line write to the same line
      - Both are written in that order; a queued write is never replaced or
        merged
+   * - A read and a write to one line accepted by one channel queue in the
+       same clock
+     - The write is taken first, so the read returns its data
 
 Responses
 ~~~~~~~~~
@@ -592,7 +595,10 @@ with the AXI ports accepting requests into the queues throughout:
 11. ZQCAL START, wait ``ZQCAL``, ZQCAL LATCH, wait ``ZQLAT``.
 12. Resume traffic and set ``IRQ_STATUS.SWITCH_DONE``.
 
-CKE stays high with deselects while the clock changes. The device never runs a
+CKE stays high with deselects while the clock changes. The PHY must finish
+the clock change within the device's tFC, counted from the MR13 write of step
+6. A switch or self-refresh entry requested in PowerDown first leaves
+power-down (CKE high, then ``XP``). The device never runs a
 clock on a set point programmed for another set, because FSP-OP moves in step
 6 before the clock moves in step 7.
 
@@ -623,7 +629,8 @@ request that arrives while ``dfi_init_start`` is high and before the PHY has
 dropped ``dfi_init_complete`` makes the sequencer abandon the switch as above,
 and it then acknowledges the update. A request that arrives after the drop
 also lowers ``dfi_init_start``; the sequencer waits for the rise of
-``dfi_init_complete``, finishes the clock change and then acknowledges.
+``dfi_init_complete``, finishes the clock change and then acknowledges. The
+PHY's clock change is then added to the acknowledge time.
 ``STATUS.STATE`` shows PhyUpdate for an update taken in Normal, and keeps the
 running operation's state for one taken during it.
 
@@ -705,8 +712,8 @@ Resets
    * - Reset
      - Outcome
    * - ``aresetn`` alone
-     - The ports, the APB bridge and the ``aclk`` side of every crossing
-       reset. The ``core_clk`` side finishes every write that its queues have
+     - The ports, the APB bridge and every crossing reset, the crossings on
+       both sides so that no pointer survives. The ``core_clk`` side finishes every write that its queues have
        accepted, and drops the data of every queued or issued read of the
        ports. Registers, DRAM state and the active set are kept. After the
        reset ends, each port holds AWREADY, WREADY and ARREADY low until the
