@@ -1253,4 +1253,25 @@ module tb_dmc_sched;
     check(reads_issued + writes_issued > issued_before, "queue work did not resume");
   endtask
 
+  // Cycle watchdog, so that a hang ends as a failure
+  int unsigned watchdog_cycles;
+  int unsigned watchdog_limit;
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", watchdog_limit)) watchdog_limit = 800000;
+    watchdog_cycles = 0;
+    forever begin
+      @(posedge clk);
+      watchdog_cycles++;
+      if (watchdog_cycles >= watchdog_limit) begin
+        failed++;
+        $error("tb_dmc_sched: no end after %0d cycles", watchdog_limit);
+        $display("tb_dmc_sched: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
+    end
+  end
+
+  final $display("tb_dmc_sched: ran %0d cycles", watchdog_cycles);
+
 endmodule

@@ -1400,4 +1400,25 @@ module tb_dmc_seq;
     $finish;
   end
 
+  // Cycle watchdog, so that a hang ends as a failure
+  int unsigned watchdog_cycles;
+  int unsigned watchdog_limit;
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", watchdog_limit)) watchdog_limit = 400000;
+    watchdog_cycles = 0;
+    forever begin
+      @(posedge clk);
+      watchdog_cycles++;
+      if (watchdog_cycles >= watchdog_limit) begin
+        failed++;
+        $error("tb_dmc_seq: no end after %0d cycles", watchdog_limit);
+        $display("tb_dmc_seq: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
+    end
+  end
+
+  final $display("tb_dmc_seq: ran %0d cycles", watchdog_cycles);
+
 endmodule
