@@ -133,7 +133,7 @@ package lnd_dmc_pkg;
   // Queue entries as dispatched
   typedef struct packed {
     port_idx_t port;
-    axi_id_t id;
+    axi_id_t   id;
     dram_loc_t loc;
   } rd_entry_t;
 
@@ -233,44 +233,44 @@ package lnd_dmc_pkg;
   // Line returned by a channel into a port's return buffer
   typedef struct packed {
     port_idx_t port;
-    rd_line_t line;
+    rd_line_t  line;
   } ret_line_t;
 
   // Read-data time-out report of a channel
   typedef struct packed {
     port_idx_t port;
-    axi_id_t id;
+    axi_id_t   id;
     dram_loc_t loc;
   } rd_timeout_t;
 
   // Timing of one frequency set, in DFI clocks from command to command
   typedef struct packed {
-    logic [7:0] rcd;
-    logic [7:0] rp_pb;
-    logic [7:0] rp_ab;
-    logic [7:0] ras;
-    logic [7:0] rc;
-    logic [7:0] rrd;
-    logic [7:0] faw;
-    logic [7:0] ccd;
-    logic [7:0] ccdmw;
-    logic [7:0] rtw;
-    logic [7:0] wtr;
-    logic [7:0] rtp;
-    logic [7:0] wr_pre;
-    logic [7:0] rfc_ab;
-    logic [7:0] rfc_pb;
-    logic [7:0] pbr2pbr;
-    logic [7:0] mrw;
-    logic [7:0] mrr;
-    logic [7:0] xp;
-    logic [7:0] cke;
-    logic [7:0] sr;
-    logic [7:0] xsr;
-    logic [7:0] zqlat;
-    logic [7:0] wl;
-    logic [7:0] rl;
-    logic [7:0] rdlat_max;
+    logic [7:0]  rcd;
+    logic [7:0]  rp_pb;
+    logic [7:0]  rp_ab;
+    logic [7:0]  ras;
+    logic [7:0]  rc;
+    logic [7:0]  rrd;
+    logic [7:0]  faw;
+    logic [7:0]  ccd;
+    logic [7:0]  ccdmw;
+    logic [7:0]  rtw;
+    logic [7:0]  wtr;
+    logic [7:0]  rtp;
+    logic [7:0]  wr_pre;
+    logic [7:0]  rfc_ab;
+    logic [7:0]  rfc_pb;
+    logic [7:0]  pbr2pbr;
+    logic [7:0]  mrw;
+    logic [7:0]  mrr;
+    logic [7:0]  xp;
+    logic [7:0]  cke;
+    logic [7:0]  sr;
+    logic [7:0]  xsr;
+    logic [7:0]  zqlat;
+    logic [7:0]  wl;
+    logic [7:0]  rl;
+    logic [7:0]  rdlat_max;
     logic [15:0] refi;
     logic [15:0] zqcal;
     logic [15:0] fc;
