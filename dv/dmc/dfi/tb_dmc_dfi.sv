@@ -865,10 +865,14 @@ module tb_dmc_dfi;
     foreach (slot_busy[slot]) slot_busy[slot] = 1'b0;
     set_timing(2, 1, 1);
     repeat (4) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
-    repeat (4) @(posedge clk);
 
+    // Idle is registered from the clock in which reset ends, when nothing came or was due
     $display("tb_dmc_dfi: idle after reset");
+    @(negedge clk);
+    check(dfi_seq_idle, "dfi_seq_idle low in the clock after reset ends");
+    repeat (3) @(posedge clk);
     check(dfi_seq_idle && !dfi_stopped && dfi_cke == '0, "state after reset");
 
     $display("tb_dmc_dfi: shortest latencies");

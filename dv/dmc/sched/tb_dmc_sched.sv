@@ -680,12 +680,14 @@ module tb_dmc_sched;
 
   // Maintenance stand-in
   int maint_wait;
+  int acts_at_maint_ack;
 
   task automatic drive_maint();
     if (maint_valid) begin
       maint_wait++;
       if (maint_ack) begin
         maint_acks++;
+        acts_at_maint_ack = acts;
         check(cmd_valid && cmd.kind == maint_req.kind, "maintenance ack without its command");
         check(maint_req.kind != CmdRefPb || cmd.bank == maint_req.bank,
               "REF per bank to another bank");
@@ -815,6 +817,12 @@ module tb_dmc_sched;
 
   // Clear the environment and reset the design with a timing set
   task automatic start(timing_t t, int age_limit);
+    start_with(t, age_limit, 1'b0, '0, 1'b1);
+  endtask
+
+  // The same, with a maintenance request already raised when reset ends, and the power-down
+  // exit left to the caller if asked
+  task automatic start_with(timing_t t, int age_limit, bit waiting, mnt_req_t request, bit wake);
     rst_n = 1'b0;
     timing = t;
     cfg = '0;
@@ -823,8 +831,8 @@ module tb_dmc_sched;
     cfg.wr_batch_budget = 10'd200;
     cfg.age_limit = 10'(age_limit);
     cfg.page_idle = 10'd0;
-    maint_valid = 1'b0;
-    maint_req = '0;
+    maint_valid = waiting;
+    maint_req = request;
     seq_valid = 1'b0;
     seq_req = '0;
     hold = 1'b0;
@@ -877,7 +885,9 @@ module tb_dmc_sched;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    seq_command(CmdPdx, '0);
+    if (wake) begin
+      seq_command(CmdPdx, '0);
+    end
   endtask
 
   // One sequencer request, held until its ack
@@ -1139,6 +1149,10 @@ module tb_dmc_sched;
     $display("tb_dmc_sched: sequencer requests, hold and power-down");
     sequencer_test();
 
+    // Normal maintenance request waiting from reset
+    $display("tb_dmc_sched: a normal maintenance request raised at reset waits behind queue work");
+    waiting_maint_test();
+
     // Idle close
     $display("tb_dmc_sched: idle pages close");
     start(set_4266(), 0);
@@ -1251,6 +1265,36 @@ module tb_dmc_sched;
     traffic_on = 1'b0;
     drain(20000);
     check(reads_issued + writes_issued > issued_before, "queue work did not resume");
+  endtask
+
+  // A normal request counts as waited only after 256 clocks, also when it is raised before
+  // reset ends, so the queue's activate goes ahead of it
+  task automatic waiting_maint_test();
+    int acts_before;
+    int waited;
+    mnt_req_t request;
+    request = '{kind: CmdRefPb, bank: 3'd5, ma: '0, op: '0, force_issue: 1'b0};
+    start_with(set_4266(), 0, 1'b1, request, 1'b0);
+    profile(0, 0, 0, 0, 1, 1, 1);
+    alloc_read('{bank: 3'd0, row: 17'h0a5, col: 5'd3}, 2'd0, 6'd1);
+    repeat (4) @(posedge clk);
+    acts_before = acts;
+    acts_at_maint_ack = acts;
+    seq_command(CmdPdx, '0);
+
+    // Wait for the refresh, well inside its 256 clocks
+    waited = 0;
+    while (maint_valid && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!maint_valid, "refresh raised at reset not acknowledged");
+    check(acts_at_maint_ack > acts_before,
+          "refresh raised at reset went ahead of queue work before it had waited 256 clocks");
+    $display(
+        "tb_dmc_sched: refresh acknowledged %0d clocks after the power-down exit, %0d ACT before it",
+        waited, acts_at_maint_ack - acts_before);
+    drain(2000);
   endtask
 
   // Cycle watchdog, so that a hang ends as a failure

@@ -685,12 +685,16 @@ module tb_dmc_seq;
     req_valid_prev <= req_valid & ~req_ack;
   end
 
-  // Last clock with a request, data or maintenance in flight
+  // Last clock with a request, data or maintenance in flight, and the last with a request
   longint last_busy;
+  longint last_request;
 
   always @(posedge clk) begin
     if (disp_pending || queue_empty != '1 || dfi_idle != '1 || maint_valid != '0) begin
       last_busy = cycle;
+    end
+    if (disp_pending || queue_empty != '1) begin
+      last_request = cycle;
     end
   end
 
@@ -1269,19 +1273,48 @@ module tb_dmc_seq;
       debt_period = 37;
     end
 
-    // Self-refresh on idle time
+    // Self-refresh on idle time, counted from a request that comes after the setting
     $display("tb_dmc_seq: self-refresh on idle time");
     begin
       int entered;
+      longint idle_clocks;
       entered = count_sr_entered;
+      debt_period = 100000;
+      set_debt(-10, -10);
       cfg.pd_idle = 16'd20;
       cfg.sr_idle = 16'd2;
+      wait_clocks(2);
+      @(negedge clk);
+      queue_count = 1;
       wait_state(SeqSelfRefresh, "SR entry on idle");
       check(count_sr_entered == entered + 1 || seq_state == SeqSelfRefresh, "SR entry on idle");
+      idle_clocks = cycle - last_request;
+      check(
+          idle_clocks >= 2 * 256 && idle_clocks <= 3 * 256, $sformatf(
+          "self-refresh entered %0d clocks after the last request, POWER_IDLE.SR is 2", idle_clocks
+          ));
+      $display("tb_dmc_seq: self-refresh entered %0d clocks after the last request", idle_clocks);
       cfg.sr_idle = 16'd0;
       cfg.pd_idle = 16'd0;
       op_sr_exit();
       wait_state(SeqNormal, "SR exit");
+      debt_period = 37;
+    end
+
+    // Self-refresh idle time, counted from the last request
+    $display("tb_dmc_seq: self-refresh idle time");
+    begin
+      longint quiet_from;
+      cfg.sr_idle = 16'd2;
+      queue_count = 1;
+      while (queue_count != 0) @(posedge clk);
+      quiet_from = cycle;
+      wait_state(SeqSelfRefresh, "SR entry after the idle time");
+      check(cycle - quiet_from >= 2 * 256, $sformatf(
+            "SR entry %0d clocks after the last request", cycle - quiet_from));
+      cfg.sr_idle = 16'd0;
+      op_sr_exit();
+      wait_state(SeqNormal, "SR exit after the idle time");
     end
 
     // Periodic controller updates, then one the PHY does not answer
