@@ -26,7 +26,7 @@ LOG_HEAD = 64 << 20
 LOG_TAIL = 4 << 20
 
 # Models whose build alone outlasts every unit model together
-LARGE_TOPS = ("tb_top", "tb_slice", "tb_bfm_loop")
+LARGE_TOPS = ("tb_top", "tb_slice", "tb_bfm_loop", "tb_dmc", "tb_sys")
 
 # Testbenches by measured coverage build time, longest first. Starting the long builds first keeps
 # every job busy to the end, because the short unit builds then fill the gaps. The simulator's
@@ -35,6 +35,8 @@ BUILD_ORDER = (
     "tb_top",
     "tb_slice",
     "tb_bfm_loop",
+    "tb_sys",
+    "tb_dmc",
     "tb_xbar",
     "lnd_maint_walk_tb",
     "lnd_maint_tb",
@@ -47,6 +49,13 @@ BUILD_ORDER = (
     "lnd_data_array_tb",
     "tb_part_count",
     "lnd_secded_tb",
+    "tb_dmc_dispatch",
+    "tb_dmc_queue",
+    "tb_dmc_sched",
+    "tb_dmc_dfi",
+    "tb_dmc_seq",
+    "tb_dmc_cdc",
+    "tb_lpddr4_model",
 )
 
 # Coverage is measured on rtl/ only, so the testbench sources are built uninstrumented

@@ -16,3 +16,10 @@ coverage_off -file "dv/slice/*"
 coverage_off -file "dv/stash/*"
 coverage_off -file "dv/top/*"
 coverage_off -file "dv/xbar/*"
+coverage_off -file "dv/dmc/*"
+coverage_off -file "dv/sys/*"
+
+// The DRAM controller's line and branch coverage is not measured until its coverage run joins,
+// so its RTL is built uninstrumented too
+coverage_off -file "rtl/dmc/*"
+coverage_off -file "rtl/common/lnd_cdc_*"
