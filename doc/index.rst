@@ -53,4 +53,5 @@ registers and operations.
    dmc_dfi
    dmc_seq
    dmc_test_plan
+   dmc_system_test
    dmc_protocol_model
