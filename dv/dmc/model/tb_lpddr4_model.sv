@@ -330,7 +330,7 @@ module tb_lpddr4_model;
     end_step("write then read of a line", 0);
     back = {rd_seen[3], rd_seen[2], rd_seen[1], rd_seen[0]};
     check("read data equals written data", rd_seen.size() == 4 && back == line);
-    check("read latency within RDLAT_MAX", rd_seen_at[0] - rd_en_seen[0] + 1 <= t.rdlat_max);
+    check("read latency equals RDLAT_MAX", rd_seen_at[0] - rd_en_seen[0] == t.rdlat_max);
     rd_seen.delete();
     rd_seen_at.delete();
     rd_en_seen.delete();
