@@ -6,6 +6,10 @@ that copy. A mutant is killed when the test fails, its cycle watchdog
 included. A build error or a wall-clock time-out is no kill. Before any run,
 every row's line must read the row's old text, so a table that has drifted from
 the RTL fails the run (--check does only this).
+
+The equivalence proofs and waivers of the default table are read from
+equivalent.tsv and waived.tsv. Those of another table sit beside it, named after
+it (dmc_mutants.tsv reads dmc_equivalent.tsv and dmc_waived.tsv).
 """
 
 import argparse
@@ -27,6 +31,16 @@ def load(path):
     lines = path.read_text().splitlines()
     head = lines[0].split("\t")
     return [dict(zip(head, l.split("\t"))) for l in lines[1:] if l.strip()]
+
+
+def side_files(table):
+    """The equivalence and waiver files that go with a table."""
+    if table.resolve() == TABLE.resolve():
+        return EQUIVALENT, WAIVED
+    stem = table.stem
+    prefix = stem[: -len("mutants")] if stem.endswith("mutants") else stem + "_"
+    return (table.with_name(prefix + "equivalent.tsv"),
+            table.with_name(prefix + "waived.tsv"))
 
 
 def mismatch(root, row):
@@ -97,7 +111,9 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
-    rows = load(Path(args.table))
+    table = Path(args.table)
+    rows = load(table)
+    equivalent_file, waived_file = side_files(table)
 
     # Refuse a table whose rows no longer point at their lines
     problems = [(r["id"], mismatch(ROOT, r)) for r in rows]
@@ -121,8 +137,9 @@ def main():
     if args.ids:
         wanted = set(args.ids.split(","))
         rows = [r for r in rows if r["id"] in wanted]
-    waived = {r["id"]: r["reason"] for r in load(WAIVED)} if WAIVED.exists() else {}
-    equivalent = {r["id"]: r["proof"] for r in load(EQUIVALENT)} if EQUIVALENT.exists() else {}
+    waived = {r["id"]: r["reason"] for r in load(waived_file)} if waived_file.exists() else {}
+    equivalent = ({r["id"]: r["proof"] for r in load(equivalent_file)}
+                  if equivalent_file.exists() else {})
     out = ROOT / "build" / "mutants"
     print(f"mutants: {len(rows)} to run (deliberate test bugs, applied to copies)", flush=True)
     killed = survived = 0
