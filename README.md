@@ -1,5 +1,10 @@
 # Lindy-LLC
 
+This repository holds two blocks of a smart camera SoC: the last-level cache
+below, at release 1.0, and the DRAM controller below it, which is in
+development (see [DRAM controller](#dram-controller)). Both share the
+build, the test runner and CI.
+
 Lindy-LLC is a 4 MiB memory-side last-level cache for a smart camera SoC. It
 sits between the SoC interconnect and the DRAM controller and serves the image
 signal processor, two NPU DMA ports and the CPU cluster through four 256-bit
@@ -52,8 +57,8 @@ This is release 1.0. The `VERSION` register reads `0x00010000`.
   line, and only reads take replay slots. While an MSHR replays, only the
   ports with a read waiting in it are held off its line.
 - A port request that has waited four cycles for its slice's pipeline becomes
-  urgent and holds the other ports off its set, so it issues within a bounded
-  time whatever the other ports send.
+  urgent and holds the other ports off its set, and their partial writes off
+  its bank, so it issues within a bounded time whatever the other ports send.
 
 ## Using it
 
@@ -74,15 +79,15 @@ by default).
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` at 1024 and 16 sets, slang `-Weverything`, and the Verible formatting check, side by side |
-| `make test` | Every `sim` and `both` test of `dv/tests.list`, under the simulator, the top-level and slice tests first |
-| `make elab` | Elaborates the block and refuses latches, loops, and undriven or multiply driven nets |
+| `make lint` | Verilator `-Wall` on the cache at 1024 and 16 sets and on the controller, slang `-Weverything` on both, and the Verible formatting check, side by side |
+| `make test` | Every `sim` and `both` test of `dv/tests.list`, both blocks and the system test, under the simulator, the largest testbenches first |
+| `make elab` | Elaborates both blocks and refuses latches, loops, and undriven or multiply driven nets |
 | `make coverage` | Every `both` and `vlt` test under Verilator, one coverage build per testbench and parameter set, the longest builds first, then line and branch coverage of the shipped RTL against 90% each (`dv/coverage/report.py`, exclusions with their reasons in `dv/coverage/exclusions`) and the test plan's cover points (`dv/coverage/check_points.py`) |
 | `make formal` | The SymbiYosys proofs of `dv/formal` (`doc/formal.rst`). `make formal-faults` shows that each proof fails on its planted fault |
-| `make mutants` | Runs the planted faults of `dv/mutants/mutants.tsv`. These are deliberate test bugs, each applied to a copy |
-| `make synth` | Synthesizes the block at full size at the ASAP7 slow corner (`SYNTH_TOP=lnd_slice` for one slice) |
+| `make mutants` | Runs the planted faults of `dv/mutants/mutants.tsv`, then those of `dv/mutants/dmc_mutants.tsv` for the controller's units that have joined. These are deliberate test bugs, each applied to a copy |
+| `make synth` | Synthesizes the cache at full size at the ASAP7 slow corner (`SYNTH_TOP=lnd_slice` for one slice, `SYNTH_TOP=lnd_dmc` for the controller) |
 | `make pnr` | Layout of each unit at 16 sets per slice through OpenROAD-flow-scripts, its equivalence proof, and the gate-level tests (outside CI, see `syn/README.rst`) |
-| `make model` | Runs the Murphi protocol models (outside CI, needs the Debian package rumur) |
+| `make model` | Runs the Murphi protocol models of both blocks (outside CI, needs the Debian package rumur) |
 
 The tools each step uses, and their versions, are listed in
 `tools/README.rst`.
@@ -143,19 +148,19 @@ make target named in its row.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Unloaded read-hit latency, AR handshake to first R beat, 32 and 64 bytes | at most 14 cycles | 11 cycles at 16 and 1024 sets (`top_latency`, `top_latency_1024`) | `make test` |
-| Line lookups per cycle, uniform random single-beat hits on all four ports, no backpressure | at least 3.6 | 3.829 (`top_throughput`) | `make test` |
-| Longest address-handshake wait across 14 commits under hit traffic | at most 16 cycles | 11 cycles (`top_commit_traffic`) | `make test` |
+| Line lookups per cycle, uniform random single-beat hits on all four ports, no backpressure | at least 3.6 | 3.832 (`top_throughput`) | `make test` |
+| Longest address-handshake wait across 14 commits under hit traffic | at most 16 cycles | 4 cycles (`top_commit_traffic`) | `make test` |
 | Flush of one partition with every slice idle, 1024 sets, no dirty lines, command to done | at most 1,200 cycles | 1,034 cycles (`top_maint_perf`) | `make test` |
 | Flush of a partition of four dirty ways (16,384 write-backs), 1024 sets | at most 1,200 cycles plus the write-back drain | 19,043 cycles, of which 19,026 are the drain from the first AW to the last B (`top_maint_perf`) | `make test` |
 | Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 3.003 against 3.828 lines per cycle, 0.785 (`top_maint_perf`) | `make test` |
 | Write-back rate of a flush, 16 dirty lines per set, every slot taken, 60-cycle entry hold | reported | 0.492 lines per cycle per slice, against 0.516 that the eviction buffer retires (`maint_walk_rate`) | `make test` |
 | Prefill lines per cycle, memory latency 60 to 200 cycles | reported | 0.205 (0.415 at 60 cycles, 0.147 at 200) (`top_prefill_rate`) | `make test` |
-| Lines per cycle of ports 1 to 3 with random misses while port 0 holds RREADY low | reported | 0.659, against 0.656 without the hold (`top_rready_hold`) | `make test` |
-| Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 61.5%, 65.4%, 137.3% and 135.8% of the mean, worst address wait 376 cycles (`top_fairness`) | `make test` |
+| Lines per cycle of ports 1 to 3 with random misses while port 0 holds RREADY low | reported | 0.666, against 0.651 without the hold (`top_rready_hold`) | `make test` |
+| Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 62.4%, 65.3%, 136.4% and 135.9% of the mean, worst address wait 422 cycles (`top_fairness`) | `make test` |
 | Worst read time of a port whose set two other ports keep busy, AR handshake to last R beat, eight patterns | at most 256 cycles (the test's own bound) | 23 cycles (`top_set_contention`) | `make test` |
 | Time that six more merged writes per MSHR add to the worst read replay, all 32 MSHRs of a slice | reported | 160 cycles (530 against 370 from AR to first R) (`top_replay_wait`) | `make test` |
-| Worst setup slack of the whole block at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | +52.5 ps, total negative slack 0, layout estimate +13 ps (1,142,281 cells, 1,000 RAM macros) | `make synth` |
-| Worst setup slack of one slice at 1024 sets, same conditions | at least 0 | -64.8 ps, layout estimate +12 ps (see known issues) | `make synth SYNTH_TOP=lnd_slice` |
+| Worst setup slack of the whole block at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | -0.9 ps, total negative slack -3.3 ps, layout estimate +1 ps (1,140,379 cells, 1,000 RAM macros, see known issues) | `make synth` |
+| Worst setup slack of one slice at 1024 sets, same conditions | at least 0 | +35.6 ps, total negative slack 0, layout estimate +46 ps (194,078 cells) | `make synth SYNTH_TOP=lnd_slice` |
 | Worst setup slack of the crossbar, same conditions | at least 0 | +454.2 ps, layout estimate +2 ps | `make synth SYNTH_TOP=lnd_xbar SYNTH_PARAMS=` |
 | Worst setup slack of one port, same conditions | at least 0 | +236 ps, taken before this release's last changes, none of which was in the port | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
 
@@ -212,13 +217,11 @@ In the final `.ci/run`, `make mutants` killed 35 of its 37 rows, and m18 and
 m35 survive and are proved equivalent (`dv/mutants/README.rst`). `make test`
 ran 108 tests and `make coverage` 77 under Verilator, without a failure.
 
-The protocol models (`make model`) explore 1,112,175 states (message
-model), 5,402,803 states (pipeline model) and 3,868,617 and 3,978,229 states
-(walk model, by partition and by range) without error. Each of the 21
-copies with one rule left out found its counterexample before the rule that
-holds off only the ports with a read waiting in a replaying MSHR. With that
-rule, the two copies without the replay block were run again and find
-theirs, and the others were not run again.
+The protocol models (`make model`) explore 819,788 states (message
+model), 2,852,238 states (pipeline model) and 3,868,617 and 3,978,229 states
+(walk model, by partition and by range) without error, in 149 s, 100 s,
+172 s and 156 s with two verifier threads. Each of the 21 copies with one
+rule left out found its counterexample in the same series of runs.
 
 ## Known issues
 
@@ -227,13 +230,17 @@ below are open.
 
 Targets missed or not fully shown:
 
-- A slice synthesized alone at 1024 sets misses 2.604 ns by 64.8 ps with
-  ideal clocks (`make synth SYNTH_TOP=lnd_slice`), on the path from the S1
-  slot of the tag pipeline into the MSHR replay arbiter's mask, where
-  unbuffered nets of 73 and 84 loads take about 600 ps. Its layout estimate
-  meets the clock by 12 ps, and in the whole block (`make synth`) the same
-  family of paths meets it by 52.5 ps. These paths did not change in this
-  release, and runs of an unchanged unit differ by about 100 ps.
+- The whole block synthesized at 1024 sets (`make synth`) misses 2.604 ns
+  by 0.9 ps with ideal clocks (total negative slack 3.3 ps), on the search
+  for a free entry in the reorder buffer of port 3 (`valid_q` to `next_q` of
+  `lnd_port_order`). Its layout estimate meets the clock by 1 ps. The port
+  is unchanged, and the block without the slice's set copies and partial
+  write rule meets the clock by 52.5 ps. Synthesis draws the cells of the
+  flat block anew after a change of its logic anywhere, and the port's
+  reorder paths then land within about 50 ps of the clock: a variant of the
+  slice change without a reset on its set copies gave -50.0 ps on another
+  path of the same reorder buffer. Repeated runs of one RTL give the same
+  netlist.
 - The layout was made unit by unit, because the whole block at 16 sets has
   1.26 million cells. The wires between units and a block-level clock tree
   are not timed. The units' ports are timed against the clock at each unit's
@@ -259,9 +266,9 @@ Weaknesses found and left open:
   the same request until it is granted unless it had a grant in the last
   three cycles, which rests on the input queue's rewind timing and is not
   proved (`doc/formal.rst`).
-- While a port is urgent, every write of the other ports to its bank is held
-  back, not only partial writes, because the arbiter does not see the
-  request's partial bit.
+- While a port is urgent, the partial writes of the other ports to its bank
+  are held back even when they will miss and never hold the bank, because
+  the arbiter sees the request's partial bit but not yet its hit.
 - A read waiting to replay in an MSHR waits for the MSHR's older write
   acknowledgements. With seven merged writes in each of a slice's 32 MSHRs
   the worst read took 160 cycles longer than with one (`top_replay_wait`).
@@ -283,10 +290,12 @@ Weaknesses found and left open:
 - The Murphi models leave out the data-array stages S3 to S6, interleaved
   sets, masks wider than one way, errors, commits, prefill, the slot
   arbiter's urgent turn and fairness, and the walk model has one set and at
-  most two requests (see `doc/protocol_model.rst`). With the per-port replay
-  rule, the pipeline and message models took 366 s and 1,596 s on a machine
-  shared with other work, over their five-minute budget. They were not run
-  again for this release, whose changes are outside what they model.
+  most two requests (see `doc/protocol_model.rst`). The message and pipeline
+  models now store each state once up to a renaming of MSHRs, eviction
+  entries and ports, and took 149 s and 100 s with two verifier threads on
+  an 8-core machine shared with other work (load average 6 to 15), within
+  their five-minute budget. A more heavily loaded machine can still take
+  longer.
 - Verilator places line points only in procedural code and case items and
   branch points only on `if` and `?:`, so the line figure of `make coverage`
   leaves out continuous assignments.
@@ -298,3 +307,147 @@ Weaknesses found and left open:
   `make mutants` and must be run again by hand after a change to their unit
   (`dv/mutants/README.rst`). The eqy proof of m18 took 34 minutes with two
   jobs, and the SymbiYosys proof of m35 under a minute per task.
+
+# DRAM controller
+
+The DRAM controller `lnd_dmc` sits below the cache. It takes the cache's four
+memory-side AXI4 masters and drives two 16-bit LPDDR4/LPDDR4X channels through
+one DFI interface each at a 1:4 clock ratio, with four frequency sets that
+software switches while traffic runs. It is in development: every unit is
+written and runs at its own top level, and the items of its known-issues list
+below are open. Its coverage run and proofs have not joined CI yet.
+
+```
+ AXI4 slave x4   +--------------+ crossings +-------------+   +----------------------------+  DFI A
+ ----------------| lnd_dmc_port |==========>| dispatch    |==>| queue -> sched -> dfi  (A) |------->
+ (cache slices)  | x4 (aclk)    |<==========| (core_clk)  |   | maint (A)                  |
+                 +--------------+  R, B     +-------------+   +----------------------------+  DFI B
+                                                          \==>| queue -> sched -> dfi  (B) |------->
+ APB --> bridge (aclk) ==> lnd_dmc_regs (core_clk) --> lnd_dmc_seq (init, PD, SR, frequency, updates)
+```
+
+## Features
+
+- Four AXI4 slave ports (256-bit data, 40-bit address, 6-bit ID) on `aclk`,
+  taking INCR and WRAP bursts inside one 64-byte line. Bursts that leave their
+  line are answered SLVERR and addresses outside the DRAM window DECERR.
+- Lines map to channel, column, bank and row by a fixed hash that spreads
+  power-of-two strides over both channels and eight banks, with 1 GiB or
+  2 GiB per channel.
+- Each port sends reads through one crossing per channel, gathers each write
+  burst into one line packet, and keeps same-ID read order across channels.
+  B returns when the channel queue accepts the write.
+- Per channel, 32 read and 32 write entries with age matrices, read-after-
+  write, write-after-read and write-after-write hazards without merging, and
+  urgent writes. A port holds at most 16 entries of a channel's read queue,
+  and owns a 10-line return buffer in each channel.
+- A first-ready first-come scheduler per channel, with timers for every rule
+  of the active set, write watermarks and a batch budget, an age limit, urgent
+  and aged entries that force their direction, open pages with an idle close,
+  and WR BL32, WR BL16 or MASK WRITE by halves.
+- Per-bank or all-bank refresh with a debt of eight intervals either way,
+  scaled by the MR4 rate, ZQ calibration, MR4 polling and software mode
+  register reads and writes.
+- Initialization, power-down, self-refresh, frequency switching between four
+  register sets with the DFI init handshake and both LPDDR4 set points, PHY
+  update acknowledge from every state, controller updates, and a read-data
+  time-out that stops the channel and answers its reads SLVERR.
+- Register accesses cross one at a time on a handshake; counters, an error
+  log and an interrupt.
+
+## Using it
+
+The ports, clocks, address map, ordering rules, DFI commands, timing rules,
+operations, errors, resets and registers are specified in
+`doc/dmc_interface.rst`. The C register header is `sw/lnd_dmc_regs.h`. The
+RTL file list is `rtl/lnd_dmc.f` with top module `lnd_dmc`, and a simulation
+also needs `rtl/macros.f`. The design notes of its units are listed in
+`doc/index.rst`, and `doc/design_review.rst` holds its review rows D1 to D14
+with the test or run that covers each.
+
+## Measured results
+
+Each figure below was printed by a test of `make test` (test name in
+parentheses) at the LPDDR4X-4266 set, in the final `.ci/run`, or by the make
+target named in its row. Bus use is the share of the data bus's peak, one line
+per four DFI clocks, given for channel A and channel B.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Sequential reads on all four ports, per-bank refresh | at least 85% | 98.7% and 98.7% (`dmc_perf_seq`) | `make test` |
+| Uniform random reads | at least 55% | 70.3% and 71.8% (`dmc_perf_random`) | `make test` |
+| Random reads and full-line writes, two to one | at least 45% | 59.5% and 60.0% (`dmc_perf_mix`) | `make test` |
+| Unloaded read to an idle bank, AR handshake to first R beat | at most 12 DFI clocks and 8 `aclk` cycles beyond RCD, RL, the burst and the PHY latency (92.1 ns here) | median 80.7 ns (`dmc_perf_latency`) | `make test` |
+| Frequency switch, DFI clocks beyond the drain, the device's waits and the PHY handshake, every ordered pair of sets | at most 200 | 19 to 180 (`dmc_switch_pairs`) | `make test` |
+| One port alone streaming reads over both channels | reported | 12.0 GB/s, 70.4% of each channel, against the 12.3 GB/s of its R channel (`dmc_perf_one_port`) | `make test` |
+| Uniform random reads at the 3200 set | reported | 80.5% and 82.3% (`dmc_perf_slow`) | `make test` |
+| Partial-write streams with reads waiting, one half masked and both | reported | 58.4% and 55.4% of channel A, worst read wait 618 `aclk` cycles (`dmc_perf_partial`) | `make test` |
+| Sequential reads in all-bank refresh mode | reported | 99.5% and 99.5% (`dmc_perf_allbank`) | `make test` |
+| Lines per microsecond of three ports while the fourth holds RREADY low, against without the hold | reported | 203 against 244 (`dmc_credits`) | `make test` |
+| Largest refresh debt seen, eighths of tREFI | at most 64 | 54, with MR4 at its highest rate (`dmc_mr4`) | `make test` |
+| Worst setup slack at the slow corner, `core_clk` 1.875 ns, ideal clocks | at least 0 | -348.1 ps, on the path from a port's B crossing through the dispatcher's write choice into the channel queue's free-entry index; 120 of the 200 worst ends are the scheduler's open-row registers, from its issue stage (337,008 cells, 78,820 flip-flops, no RAM macro in a crossing) | `make synth SYNTH_TOP=lnd_dmc` |
+| Worst setup slack at the slow corner, `aclk` 2.604 ns, ideal clocks | at least 0 | -358.2 ps, on the path from a port's R crossing through the port's same-ID bookkeeping into its per-ID head registers | `make synth SYNTH_TOP=lnd_dmc` |
+
+The device model checks every timing rule of the active set on every command
+in every test, and the frequency-switch figure counts the time a channel that
+drained first waits for the other. The protocol models of `make model` pass
+(343,791 states in 30 s for the queue model, 327,242 states in 3 s for the
+sequencer model), and each of their 25 copies with one rule left out finds its
+counterexample (`doc/dmc_protocol_model.rst`).
+
+## Known issues
+
+The controller is not released. These items are open.
+
+Targets missed or not yet measured:
+
+- Synthesis at full size misses both clocks (`make synth SYNTH_TOP=lnd_dmc`,
+  one run): `core_clk` by 348.1 ps and `aclk` by 358.2 ps, on the paths in
+  the table above, with a total negative slack of 310.8 ns over both
+  clocks. The scheduler alone met 1.875 ns with 43 ps to spare, but its pick
+  is deeper than the plan's 13 gate levels (31 to 36 cells). No layout has
+  been made.
+- Line and branch coverage, cover points and formal proofs of the controller
+  have not been run. Its RTL is built without coverage, and `make coverage`
+  reports the cache only.
+- Of the 30 mutants of `dv/mutants/dmc_mutants.tsv`, 25 are killed by their
+  tests and 3 are proved equivalent. Two are waived, the most the
+  requirements allow: d20, whose change the bank mask already covers by an
+  argument read from the RTL that no proof backs, and d27, which ends a PHY
+  update pause one clock earlier than the RTL, a difference the specification
+  leaves free (`dv/mutants/README.rst`).
+
+Weaknesses found and left open:
+
+- The read-data time-out finds a lost word at the next word only because the
+  PHY's read latency is programmed exactly. A read whose data words share
+  `dfi_rddata_en` clocks with another command's, which only a scheduler fault
+  can cause, never times out.
+- A PHY that drops `dfi_init_complete` and never raises it again leaves the
+  sequencer waiting, because `INIT_RESPONSE` bounds only the drop.
+- After a read-data time-out an MRR is answered 0, which the maintenance unit
+  takes as the normal refresh rate until the next MR4 read.
+- A normal maintenance request that waits (ZQ, MR4, a software command or a
+  pulled-in refresh) blocks a forced refresh until the scheduler takes it
+  after 256 DFI clocks.
+- ZQ calibration, MR4 reads and software mode-register commands that fall due
+  in power-down wait until the channels leave it.
+- A read waits at its port while its ID has reads in the other channel. With
+  IDs reused at random from eight, one port's read rate fell to about a third
+  of its peak. The cache gives each MSHR its own ID, so this is rare there.
+- Commands that share a bank, the column bus or the activate window go out
+  at least three DFI clocks apart, which slows streams of BL16 halves and
+  short rules of slow sets.
+- The longest wait of a request that the scheduler's note states
+  (`doc/dmc_sched.rst`) is about ten times the longest wait measured.
+- The testbench's checks start at the first `core_clk` edge, so the system
+  test holds the DFI control outputs at their reset values across that edge
+  to start from a random state.
+- Not tested at the top level yet: software MRR and MRW through the
+  registers beyond `dmc_mr_cmd`, the `irq` pin, `ERR_LOG1`, the counters other
+  than reads and refreshes, 17-bit rows, WRAP bursts of an illegal length, PHY
+  updates during initialization and self-refresh, and a frequency switch under
+  cache traffic in the system test.
+- Elaboration warns that an array read in the register file and one in the
+  DFI unit can index past the end of their arrays, which would read X in
+  simulation. No test has seen such a read, and the code was not changed.
