@@ -111,33 +111,29 @@ covergroups of `dv/cov` on. On the crossbar model this cut the build's CPU
 time by a fifth (185 against 230 seconds) and left every point of the RTL
 and its hit or miss unchanged.
 
-`.ci/run` was timed twice on clean clones with an empty HOME on this 8-core
-machine. The final run took all eight cores, beside a layout run of three threads and
-the 2-core run, on a commit that differs from this release only in its
-documents and in `maint_walk_queue2`, which then still ran in both
-simulators. The 2-core run
-(`taskset -c 0,1`, `JOBS=2`) took a commit a few changes earlier, with the
-tests split as above except that `maint_walk_queue2` still ran in both
-simulators. Other runs shared the machine, at a load of up to 56 on its
-eight cores, so both sets of figures are upper bounds. Every step passed in
-both runs.
+`.ci/run` was timed once on a clean clone of the commit before this README
+change, with an empty HOME, on this 8-core machine with nothing else running.
+Every step passed. A 2-core run was not taken.
 
-| Step | 8 cores, wall min | 8 cores, CPU min | 2 cores, wall min | 2 cores, CPU min |
-|---|---|---|---|---|
-| `make lint` | 1.1 | 2.3 | 1.4 | 2.3 |
-| `make test` | 18.2 | 100.2 | 27.1 | 53.9 |
-| `make elab` | 0.0 | 0.0 | 0.0 | 0.0 |
-| `make coverage` | 26.2 | 106.9 | 66.9 | 108.7 |
-| `make formal` | 5.3 | 15.8 | 5.1 | 7.3 |
-| `make mutants` | 14.0 | 58.4 | 16.9 | 33.2 |
-| all steps | 64.8 | 283.6 | 117.4 | 205.4 |
+| Step | 8 cores, wall min | 8 cores, CPU min |
+|---|---|---|
+| `make lint` | 1.1 | 2.4 |
+| `make test` | 14.0 | 102.3 |
+| `make elab` | 0.0 | 0.0 |
+| `make coverage` | 15.0 | 83.6 |
+| `make formal` | 3.4 | 10.1 |
+| `make mutants` | 13.2 | 56.1 |
+| all steps | 46.7 | 254.5 |
 
-The simulator takes more than one core per test where it can, so the CPU
-time of `make test` and `make mutants` is higher on eight cores. On two cores
-the Verilator build of the top-level testbench is the longest path of the
-coverage step. It took 43 minutes (33 CPU minutes), and its 53 tests can only
-start after it. The walk model with a 2-entry queue took 12 CPU minutes to
-build, which is why it now runs in the simulator only.
+The whole run is over the half hour that CI aims at on eight cores, and its
+254.5 CPU minutes would not fit CI's two hours on a 2-core machine (see the
+known issues). The simulator takes more than one core per test where it can,
+so the CPU time of `make test` and `make mutants` is higher on eight cores.
+The controller's tests add 14 CPU minutes to `make test` and its Verilator
+builds about 15 to `make coverage`, where they run although its coverage is
+not yet measured. In `make mutants`, one cache mutant (m22) prints an error
+every cycle until its testbench's watchdog ends it, which took about ten
+minutes of the step's wall time.
 
 ## Measured results
 
@@ -192,9 +188,10 @@ reads checked against the reference model and no error (8 checks passed).
 
 ## Verification results
 
-In the final `.ci/run`, `make coverage` measured 99.4% of the lines (1,334 of 1,342) and 99.9% of the
-branches (841 of 842) of the shipped RTL, with 44 points excluded by four
-exclusions, and every one of the 67 cover points of the test plan was hit.
+In the final `.ci/run`, `make coverage` measured 99.4% of the lines (1,337 of
+1,345) and 99.9% of the branches (847 of 848) of the cache's RTL, with 44
+points excluded by four exclusions, and every one of the 67 cover points of
+the test plan was hit.
 Verilator counts lines in procedural code only, so continuous assignments are
 not in the line figure.
 
@@ -205,17 +202,18 @@ tables.
 
 | Proof | Kind | Time |
 |---|---|---|
-| Epoch commit: masks change together, from the armed shadow set, on a commit only; every request carries the mask of its address handshake | unbounded (PDR) | 50 s |
-| MSHR hazards: one MSHR per line, no second allocation, no merge after the install slot, victim guard, every merged write acknowledged once, only ports without a read target hit a replaying line | k-induction, depth 14, and BMC | 269 s and 21 s |
-| Eviction buffer: no DRAM read before B, forwarded data, same-line AW order, no retirement during a copy | unbounded (PDR), four tasks | 4 to 51 s |
-| Crossbar input queue: every request delivered once, in order, whole, through issue, commit and rewind | bounded, depth 11 | 18 s |
-| Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 39 s |
-| Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 7 s and 260 s |
-| Port request issued within 44 cycles while other ports send to its set and bank | k-induction, depth 20 | 39 s |
+| Epoch commit: masks change together, from the armed shadow set, on a commit only; every request carries the mask of its address handshake | unbounded (PDR) | 29 s |
+| MSHR hazards: one MSHR per line, no second allocation, no merge after the install slot, victim guard, every merged write acknowledged once, only ports without a read target hit a replaying line | k-induction, depth 14, and BMC | 179 s and 13 s |
+| Eviction buffer: no DRAM read before B, forwarded data, same-line AW order, no retirement during a copy | unbounded (PDR), four tasks | 3 to 47 s |
+| Crossbar input queue: every request delivered once, in order, whole, through issue, commit and rewind | bounded, depth 11 | 12 s |
+| Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 17 s |
+| Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 3 s and 160 s |
+| Port request issued within 44 cycles while other ports send to its set and bank, other ports' partial writes held off its bank | k-induction, depth 20 | 19 s |
 
-In the final `.ci/run`, `make mutants` killed 35 of its 37 rows, and m18 and
-m35 survive and are proved equivalent (`dv/mutants/README.rst`). `make test`
-ran 108 tests and `make coverage` 77 under Verilator, without a failure.
+In the final `.ci/run`, `make mutants` killed 35 of the cache's 37 rows, and
+m18 and m35 survive and are proved equivalent (`dv/mutants/README.rst`).
+`make test` ran 152 tests of both blocks and the system test, and
+`make coverage` 117 under Verilator, without a failure.
 
 The protocol models (`make model`) explore 819,788 states (message
 model), 2,852,238 states (pipeline model) and 3,868,617 and 3,978,229 states
@@ -250,12 +248,12 @@ Targets missed or not fully shown:
   96 nm short of the macro edge (`syn/pnr/macro_abstracts.py`), because the
   stock abstracts put the M4 rails 24 nm from the signal pins, closer than
   the M4 spacing rule, and every route to those pins is a DRC violation.
-- On two cores of a shared machine, `.ci/run` took 117.4 minutes
-  (205.4 CPU minutes), against CI's limit of 120. The coverage step
-  takes 67 of them, 43 of which are the Verilator build of the top-level
-  testbench, so a loaded 2-core machine leaves little margin. That run was
-  taken a few commits before the release, and one 12-CPU-minute Verilator
-  build has left the coverage step since.
+- With the DRAM controller in CI, `.ci/run` took 46.7 minutes and 254.5 CPU
+  minutes on eight quiet cores, over the half hour that CI aims at. On a
+  2-core machine those CPU minutes alone exceed CI's limit of 120 minutes, so
+  CI must be cut before it runs on two cores, for example by running the
+  controller's tests in the simulator only until its coverage joins, and by
+  ending the cache mutant m22 sooner.
 
 Weaknesses found and left open:
 
@@ -375,15 +373,15 @@ per four DFI clocks, given for channel A and channel B.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Sequential reads on all four ports, per-bank refresh | at least 85% | 98.7% and 98.7% (`dmc_perf_seq`) | `make test` |
-| Uniform random reads | at least 55% | 70.3% and 71.8% (`dmc_perf_random`) | `make test` |
-| Random reads and full-line writes, two to one | at least 45% | 59.5% and 60.0% (`dmc_perf_mix`) | `make test` |
+| Uniform random reads | at least 55% | 69.7% and 71.0% (`dmc_perf_random`) | `make test` |
+| Random reads and full-line writes, two to one | at least 45% | 59.9% and 60.4% (`dmc_perf_mix`) | `make test` |
 | Unloaded read to an idle bank, AR handshake to first R beat | at most 12 DFI clocks and 8 `aclk` cycles beyond RCD, RL, the burst and the PHY latency (92.1 ns here) | median 80.7 ns (`dmc_perf_latency`) | `make test` |
-| Frequency switch, DFI clocks beyond the drain, the device's waits and the PHY handshake, every ordered pair of sets | at most 200 | 19 to 180 (`dmc_switch_pairs`) | `make test` |
-| One port alone streaming reads over both channels | reported | 12.0 GB/s, 70.4% of each channel, against the 12.3 GB/s of its R channel (`dmc_perf_one_port`) | `make test` |
-| Uniform random reads at the 3200 set | reported | 80.5% and 82.3% (`dmc_perf_slow`) | `make test` |
-| Partial-write streams with reads waiting, one half masked and both | reported | 58.4% and 55.4% of channel A, worst read wait 618 `aclk` cycles (`dmc_perf_partial`) | `make test` |
+| Frequency switch, DFI clocks beyond the drain, the device's waits and the PHY handshake, every ordered pair of sets | at most 200 | 18 to 178 (`dmc_switch_pairs`) | `make test` |
+| One port alone streaming reads over both channels | reported | 11.95 GB/s, 70.1% and 70.0%, against the 12.3 GB/s of its R channel (`dmc_perf_one_port`) | `make test` |
+| Uniform random reads at the 3200 set | reported | 80.4% and 82.0% (`dmc_perf_slow`) | `make test` |
+| Partial-write streams with reads waiting, one half masked and both | reported | 58.2% and 52.4% of channel A, worst read wait 530 and 615 `aclk` cycles (`dmc_perf_partial`) | `make test` |
 | Sequential reads in all-bank refresh mode | reported | 99.5% and 99.5% (`dmc_perf_allbank`) | `make test` |
-| Lines per microsecond of three ports while the fourth holds RREADY low, against without the hold | reported | 203 against 244 (`dmc_credits`) | `make test` |
+| Lines per microsecond of three ports while the fourth holds RREADY low, against without the hold | reported | 206.4 against 244.1 (`dmc_credits`) | `make test` |
 | Largest refresh debt seen, eighths of tREFI | at most 64 | 54, with MR4 at its highest rate (`dmc_mr4`) | `make test` |
 | Worst setup slack at the slow corner, `core_clk` 1.875 ns, ideal clocks | at least 0 | -348.1 ps, on the path from a port's B crossing through the dispatcher's write choice into the channel queue's free-entry index; 120 of the 200 worst ends are the scheduler's open-row registers, from its issue stage (337,008 cells, 78,820 flip-flops, no RAM macro in a crossing) | `make synth SYNTH_TOP=lnd_dmc` |
 | Worst setup slack at the slow corner, `aclk` 2.604 ns, ideal clocks | at least 0 | -358.2 ps, on the path from a port's R crossing through the port's same-ID bookkeeping into its per-ID head registers | `make synth SYNTH_TOP=lnd_dmc` |
