@@ -23,7 +23,7 @@ VERILATOR_LINT := verilator -Wall --lint-only -Wno-UNUSEDPARAM -f rtl/macros.f
 SLANG_LINT := slang -Weverything -Werror -Wno-unused-package-parameter \
   -Wno-unused-but-set-variable -Wno-unused-subroutine -f rtl/macros.f
 
-.PHONY: all lint $(LINT_CHECKS) test coverage elab format model mutants synth pnr clean formal formal-faults
+.PHONY: all lint $(LINT_CHECKS) test test-vlt coverage elab format model mutants synth pnr clean formal formal-faults
 
 all: lint test elab
 
@@ -64,8 +64,16 @@ lint-format:
 format:
 	verible-verilog-format --inplace $(shell git ls-files 'rtl/*.sv' 'dv/*.sv')
 
+# ONLY narrows a run to the tests whose names match a regular expression
+ONLY ?=
+ONLY_OPT := $(if $(ONLY),--only '$(ONLY)')
+
 test:
-	python3 dv/regress.py --tool sim -j $(JOBS)
+	python3 dv/regress.py --tool sim -j $(JOBS) $(ONLY_OPT)
+
+# The same tests under Verilator, without coverage
+test-vlt:
+	python3 dv/regress.py --tool vlt --out $(BUILD)/vlt -j $(JOBS) $(ONLY_OPT)
 
 # Line, branch and cover-point coverage of every Verilator test, merged into one data file
 COVERAGE := $(BUILD)/coverage
