@@ -182,6 +182,8 @@ that write's data or a later one.
        outstanding in the other channel
    * - Writes of one port
      - B returns in the order of the write bursts (W order)
+   * - Writes of one port to one line
+     - Applied in W order, whatever their IDs
    * - Reads and writes of different IDs of one port, and requests of
        different ports
      - Order is free, except as the next rows state
@@ -331,8 +333,9 @@ BL is 1 for BL32 and 0 for BL16. AB is 1 for all banks. The MPC operands are
 ``0x4F`` for ZQCAL START and ``0x51`` for ZQCAL LATCH.
 
 CKE is held at one value in all four phases of a DFI clock. It falls in the
-DFI clock after a power-down entry is decided or after SRE, and rises in the
-DFI clock of a power-down exit, before any further command.
+DFI clock after a power-down entry is decided, and at most four DFI clocks
+after the later SRE of the two channels, with only deselects in between. It
+rises in the DFI clock of a power-down exit, before any further command.
 
 Data
 ~~~~
@@ -459,7 +462,8 @@ this table needs no spacing beyond one command per DFI clock.
    * - ``FC``
      - MRW of MR13 that changes FSP-OP
      - any command; counted in clocks of the target set from the rise of
-       ``dfi_init_complete``, or from the MRW if the switch is abandoned
+       ``dfi_init_complete``, or in clocks of the active set from the MRW if
+       the switch is abandoned
 
 A bank is precharged before ACT of another row, before REF per bank of it and
 before SRE, MRW, MPC and REF all banks. MRR is legal in any bank state.
@@ -473,7 +477,8 @@ by the rate that MR4 reports, and falls by one for each REF per bank and by
 eight for each REF all banks. It never leaves the range -64 to +64 (eight
 intervals either way), through power-down, self-refresh and frequency
 switches. It does not rise in self-refresh, where the device refreshes
-itself.
+itself. The eighth in progress when the active set or the MR4 rate changes, or
+when self-refresh starts, may be counted in either set's terms or dropped.
 
 ``CONFIG.REFRESH_ALL_BANK`` chooses REF all banks. Otherwise the controller
 refreshes one bank at a time in bank order. A refresh waits while its bank
@@ -493,7 +498,8 @@ bank.
    * - 5 to 7
      - ``REFI / 4``
 
-Each channel reads MR4 by MRR every ``MR4_INTERVAL`` x 64 DFI clocks. A rate
+Each channel reads MR4 by MRR every ``MR4_INTERVAL`` x 64 DFI clocks. A poll
+that still waits when the next one falls due is not repeated. A rate
 above ``MR4_LIMIT`` sets ``IRQ_STATUS.MR4_HOT``. MRR data never reaches a
 port.
 
@@ -550,7 +556,8 @@ sequencer then takes these steps in order, each wait from the registers:
 5. ZQCAL START, wait ``ZQCAL``, ZQCAL LATCH.
 6. Enter Normal and set ``IRQ_STATUS.INIT_DONE``.
 
-``INIT_RESPONSE`` bounds only the drop of ``dfi_init_complete``. A PHY that
+A new initialization keeps the refresh debt. ``INIT_RESPONSE`` bounds only
+the drop of ``dfi_init_complete``. A PHY that
 drops it and never raises it again leaves the sequencer waiting.
 
 Power-down and self-refresh
@@ -574,8 +581,9 @@ Frequency switch
 
 You write ``SWITCH.TARGET`` and ``SWITCH.START``. A switch to the active set
 completes at once (``IRQ_STATUS.SWITCH_DONE``). A switch that cannot start is
-refused (see Refused operations). A switch requested while a PHY update is
-open starts when the update ends. Otherwise the sequencer takes these steps,
+refused (see Refused operations). A switch requested during a PHY update
+taken in PowerDown starts when the update ends. During one taken in Normal
+(state PhyUpdate) it is refused. Otherwise the sequencer takes these steps,
 with the AXI ports accepting requests into the queues throughout:
 
 1. Stop taking queued work, let issued commands and their data finish.
@@ -603,10 +611,12 @@ clock on a set point programmed for another set, because FSP-OP moves in step
 6 before the clock moves in step 7.
 
 If the PHY does not drop ``dfi_init_complete`` within ``INIT_RESPONSE`` DFI
-clocks, the switch is abandoned: ``dfi_init_start`` falls, and after ``FC``
-from step 6 the sequencer writes MR13 with FSP-OP and FSP-WR the old set point
-and VRCG 1, waits ``FC``, writes MR13 with VRCG 0 and resumes on the old set,
-with ``IRQ_STATUS.PHY_FAIL`` set. ``INIT_RESPONSE`` must be below ``FC`` of
+clocks, the switch is abandoned: ``dfi_init_start`` falls, and after ``FC`` of
+the active set from step 6 the sequencer writes MR13 with FSP-OP and FSP-WR
+the old set point and VRCG 1, waits ``FC`` of the active set, writes MR13 with
+VRCG 0 and resumes on the old set, with ``IRQ_STATUS.PHY_FAIL`` set. An
+abandoned switch sets ``PHY_FAIL`` and leaves ``SWITCH_DONE`` clear, whether
+the PHY did not answer or a PHY update abandoned it. ``INIT_RESPONSE`` must be below ``FC`` of
 the active set.
 
 MR13 is written with FSP-OP in OP[7], FSP-WR in OP[6] and VRCG in OP[3], all
@@ -665,8 +675,9 @@ nothing. The table lists the states in which each operation is taken.
      - Normal, while ``STATUS.MR_BUSY`` is clear
 
 An operation is also refused while another accepted operation waits to start.
-If one write sets several operation bits, initialization is taken first, then
-the switch, recovery and self-refresh entry, and the others are refused.
+If one write sets several operation bits, the first of initialization,
+switch, recovery, self-refresh entry and self-refresh exit that the state
+takes is taken, and the others are refused.
 
 Errors
 ------
@@ -726,7 +737,8 @@ Resets
        AWREADY, WREADY and ARREADY low, answer every read and write that had
        crossed with SLVERR, and the bridge answers PSLVERR. After the reset
        ends the ports accept requests again, and they wait in the queues
-       until initialization is done
+       until initialization is done. Requests accepted before ``CONFIG`` is
+       written again are decoded with its reset value
 
 No port accepts a transfer while the logic behind it is in reset.
 
@@ -734,7 +746,9 @@ Registers
 ---------
 
 All registers are 32 bits wide at the offsets below from the block's APB
-base. A read of a write-only bit returns zero. ``sw/lnd_dmc_regs.h`` gives the
+base. A read of a write-only bit returns zero. Bits that the tables do not
+list read as zero. Writes to them and to read-only registers are ignored and
+answered OKAY. ``sw/lnd_dmc_regs.h`` gives the
 same map for C. Access kinds: RW, RO, W1 (write one to act, reads zero) and
 W1C (write one to clear). A static register is written only in the Reset
 state. A quasi-static register is written at any time and is used from its
@@ -838,7 +852,9 @@ next use on.
      - frequency set (RW)
      - see the next table
 
-Counters and the error log reset with ``core_rst_n`` only.
+``READS`` counts RD commands, ``WRITES`` counts WR and MWR commands (a line
+sent in halves counts two), and ``REFRESHES`` counts REF commands of either
+kind. Counters and the error log reset with ``core_rst_n`` only.
 
 .. list-table:: Frequency set registers, offset from the set's base, DFI clocks
    :header-rows: 1
@@ -937,7 +953,7 @@ one line per four DFI clocks per channel.
      - at least 55% of peak
    * - Random reads and full-line writes, two to one
      - at least 45% of peak
-   * - Unloaded read to an idle bank
+   * - Unloaded read to an idle bank that meets no refresh of that bank
      - at most 12 DFI clocks and 8 ``aclk`` cycles beyond ``RCD``, ``RL``,
        the burst and the PHY's read latency
    * - Frequency switch

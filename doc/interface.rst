@@ -308,7 +308,9 @@ Then each line it touched is dropped from the cache without write-back, even
 if it is dirty, so the rest of the line is dropped too. After that, and until
 the next write to the line, the line reads what DRAM holds. DRAM holds every
 write-back of the line that the cache started before the consume-once read
-was ordered. A consume-once read that misses does not allocate.
+was ordered. A consume-once read that misses does not allocate. A burst that
+makes several line requests to one line (FIXED, or WRAP back into its line)
+drops it at each request, so later requests read DRAM.
 
 Writes that another port merges into the line while the consume-once read is
 in flight either precede it in line order, and are dropped with it, or follow
@@ -384,15 +386,15 @@ of ``clk`` from the first edge that finds ``rst_n`` high:
    :header-rows: 1
 
    * - Port
-     - Accepts transfers from edge
+     - READY high from edge
    * - APB (``pready`` high)
      - 3
    * - AXI4 slave ports (``awready`` and ``arready`` high on every port)
      - ``SetsPerSlice`` + 2 (1,026 at 1,024 sets)
 
-``wready`` rises with the first accepted write address. The first transfer
-offered in the cycle that a READY rises is accepted. The counts are
-checked by the tests ``top_reset_release`` and ``top_reset_release_1024`` of
+``wready`` rises with the first accepted write address. A READY that is high
+from edge N is sampled at edge N + 1, so the first transfer is accepted at edge
+N + 1. The counts are checked by the tests ``top_reset_release`` and ``top_reset_release_1024`` of
 ``make test``, and on the synthesized netlist by ``make pnr``, which also
 checks that every control output is known from the second cycle of reset on
 when the netlist starts from unknown values.
@@ -433,8 +435,8 @@ still waiting on it fetches the line again.
 A command is done when every slice has walked all its sets and every
 write-back that was in that slice's eviction buffer at the end of its walk
 has received its B response, whatever started the write-back. Then
-``STATUS.MAINT_BUSY`` clears and ``IRQ_STATUS.MAINT_DONE`` is set. At that
-point DRAM holds, for every line of the scope that was dirty when the
+``STATUS.MAINT_BUSY`` clears, and ``IRQ_STATUS.MAINT_DONE`` is set in the next
+cycle. At that point DRAM holds, for every line of the scope that was dirty when the
 command was accepted, the data the line had then or newer data. The line can
 be dirty again at done if a write reached it after the walk passed its set,
 and a line invalidated by the command reads from DRAM. The walk of a slice

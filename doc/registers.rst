@@ -200,7 +200,8 @@ Fields
      - [1]
      - ``COMMIT``
      - Write 1 to commit the shadow masks at once, whether or not ``ARM`` is
-       set. It clears ``ARM``. Reads as zero.
+       set. It clears ``ARM``. A write with both ``COMMIT`` and ``ARM`` set
+       commits at once and leaves ``ARM`` clear. Reads as zero.
    * - ``SHADOW_RECLAIM``
      - [7:0]
      - ``RECLAIM``
@@ -378,9 +379,9 @@ happens in the cycle that the write completes.
 
 The copy takes the shadow masks as they are in the commit cycle. A shadow
 write that completes in that cycle reaches the active masks only with the
-next commit. A write to ``COMMIT_CTRL`` in the commit cycle sets ``ARM`` as
-written, so you can arm again for the following frame without losing the
-request.
+next commit. A later write to ``COMMIT_CTRL`` that completes in the cycle of
+a ``frame_sync`` commit sets ``ARM`` as written, so you can arm again for the
+following frame without losing the request.
 
 You can read the active masks back from ``ACTIVE_MASK0`` to
 ``ACTIVE_MASK7``. A mask of zero keeps its partition from allocating.
