@@ -27,6 +27,7 @@ module lnd_dmc_phy_clock
   // Knobs
   bit no_answer = 0;
   bit active = 1;
+  int update_grace = 3;
   int answer_delay = 6;
   int relock_time = 12;
   int ctrlupd_delay = 3;
@@ -45,6 +46,15 @@ module lnd_dmc_phy_clock
   bit switching = 0;
   bit clock_changed = 0;
   longint last_init_rise = -1;
+
+  // Update state: the clock the open request was first seen, and whether it abandons a switch
+  longint update_seen = -1;
+  bit update_abandons = 0;
+  int update_late_commands = 0;
+
+  // End of the waits that each channel's issued commands impose, when the testbench keeps them
+  bit busy_known = 0;
+  longint busy_until[NumChannels];
 
   // Report a violation; a self-test that provokes them prints instead
   bit expect_errors = 0;
@@ -145,7 +155,6 @@ module lnd_dmc_phy_clock
         checks++;
         if (dfi_init_start[0] !== 1'b1)
           fail("dfi_init_start dropped before dfi_init_complete rose");
-        if (dfi_cs != '0) fail("command while the PHY changes the clock");
       end
       dfi_init_complete <= '1;
       init_answers++;
@@ -156,33 +165,50 @@ module lnd_dmc_phy_clock
     end
   end
 
-  // Longest wait for the update acknowledge in the active set
-  function automatic int ack_bound();
+  // Longest wait for the update acknowledge in the active set: the drain plus the waits of the
+  // commands in progress. An update that abandons a switch also waits out the abandonment, and
+  // without the commands' waits the longest command is taken.
+  function automatic int ack_bound(longint seen);
     timing_t t;
-    int worst;
+    longint  in_progress;
     t = set_timing[clock_set];
-    worst = int'(t.rfc_ab) > int'(t.fc) ? int'(t.rfc_ab) : int'(t.fc);
-    return int'(t.rl) + int'(t.rdlat_max) + 8 + worst;
+    if (update_abandons || !busy_known) begin
+      in_progress = int'(t.rfc_ab) > int'(t.fc) ? int'(t.rfc_ab) : int'(t.fc);
+    end else begin
+      in_progress = 0;
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (busy_until[channel] - seen > in_progress) in_progress = busy_until[channel] - seen;
+      end
+    end
+    return int'(t.rl) + int'(t.rdlat_max) + 8 + int'(in_progress);
   endfunction
 
   // PHY update on one channel: request, wait for the acknowledge, hold, release
   task automatic phy_update(input int channel, input int hold, output int waited);
     int bound;
+    longint seen;
 
     // A PHY asks for an update only while its clock runs, never inside its own clock change
     @(posedge core_clk);
     while (switching) @(posedge core_clk);
     dfi_phyupd_req[channel] <= 1'b1;
     phyupd_count++;
-    bound  = ack_bound();
+
+    // Count from the clock the request is seen, and take the bound once the commands already
+    // under way have gone out
     waited = 0;
+    bound  = 0;
     do begin
       @(posedge core_clk);
       waited++;
-    end while (!dfi_phyupd_ack[channel] && waited <= bound + 2);
+      if (waited == 1) seen = cycle;
+      if (waited == update_grace + 1) bound = ack_bound(seen);
+    end while (!dfi_phyupd_ack[channel] && (waited <= update_grace + 1 || waited <= bound + 1));
     checks++;
     if (!dfi_phyupd_ack[channel]) begin
-      fail($sformatf("no dfi_phyupd_ack on channel %0d within %0d DFI clocks", channel, bound));
+      fail($sformatf(
+           "no dfi_phyupd_ack on channel %0d within %0d DFI clocks of the request", channel, bound
+           ));
       while (!dfi_phyupd_ack[channel] && waited < 100000) begin
         @(posedge core_clk);
         waited++;
@@ -198,6 +224,42 @@ module lnd_dmc_phy_clock
     checks++;
     if (dfi_phyupd_ack[channel]) fail("dfi_phyupd_ack held after the request fell");
   endtask
+
+  // Only deselects from dfi_init_start until the new clock runs
+  always @(posedge core_clk) begin
+    if (active && dfi_cs != '0 && (dfi_init_start != '0 || dfi_init_complete != '1)) begin
+      fail($sformatf(
+           "command on channel %0d while dfi_init_start is %b and dfi_init_complete %b",
+           dfi_cs[0] != '0 ? 0 : 1,
+           dfi_init_start,
+           dfi_init_complete
+           ));
+    end
+  end
+
+  // No command starts once an update request is seen, except those already under way. An
+  // update that abandons a switch lets the sequencer restore the old set point first.
+  always @(posedge core_clk) begin
+    if (!active) begin
+      update_seen = -1;
+    end else if (dfi_phyupd_req == '0 && dfi_phyupd_ack == '0) begin
+      update_seen = -1;
+    end else begin
+      if (update_seen < 0) begin
+        update_seen = cycle;
+        update_abandons = dfi_init_start != '0 && dfi_init_complete == '1;
+      end
+      checks++;
+      if (!update_abandons && dfi_cs != '0 && cycle - update_seen >= update_grace) begin
+        update_late_commands++;
+        fail($sformatf(
+             "command on channel %0d %0d DFI clocks after dfi_phyupd_req was seen",
+             dfi_cs[0] != '0 ? 0 : 1,
+             cycle - update_seen
+             ));
+      end
+    end
+  end
 
   // Nothing may move on the DFI while an update is acknowledged
   always @(posedge core_clk) begin
@@ -235,8 +297,9 @@ module lnd_dmc_phy_clock
 
   function automatic void report();
     $display(
-        "phy: %0d checks, %0d errors, %0d clock changes, %0d init requests not answered, %0d PHY updates (longest acknowledge %0d), %0d controller updates",
-        checks, errors, init_answers, init_ignored, phyupd_count, ack_wait_max, ctrlupd_count);
+        "phy: %0d checks, %0d errors, %0d clock changes, %0d init requests not answered, %0d PHY updates (longest acknowledge %0d, %0d commands after a request), %0d controller updates",
+        checks, errors, init_answers, init_ignored, phyupd_count, ack_wait_max,
+        update_late_commands, ctrlupd_count);
   endfunction
 
 endmodule

@@ -67,6 +67,7 @@ module lnd_lpddr4_model
   // Knobs
   logic [7:0] mr4_value = 8'h03;
   int drop_words = 0;
+  int drop_skip = 0;
   int delay_line = 0;
   int fixed_latency = 0;
   bit verbose = 0;
@@ -234,6 +235,43 @@ module lnd_lpddr4_model
   function automatic bit all_banks_idle();
     foreach (bank_active[bank]) if (bank_active[bank]) return 0;
     return 1;
+  endfunction
+
+  // Commands that need every bank idle wait out the last precharge of each bank
+  function automatic void precharge_rules(string what);
+    timing_t t;
+    t = tm();
+    rule("RP_AB", pre_all, t.rp_ab, $sformatf("%s after PRE all", what));
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      rule("RP_PB", bank_pre[bank], t.rp_pb, $sformatf("%s after PRE of bank %0d", what, bank));
+    end
+  endfunction
+
+  // Last DFI clock of a refresh of a bank, per bank or all banks
+  function automatic longint last_refresh(int bank);
+    return bank_refpb[bank] > last_refab ? bank_refpb[bank] : last_refab;
+  endfunction
+
+  // End of the waits that the commands issued so far still impose on the channel
+  function automatic longint busy_until();
+    timing_t t;
+    longint  latest;
+    longint  last_data;
+    t = tm();
+    latest = Never;
+    if (last_refab + t.rfc_ab > latest) latest = last_refab + t.rfc_ab;
+    if (last_refpb + t.rfc_pb > latest) latest = last_refpb + t.rfc_pb;
+    if (last_mrw + t.mrw > latest) latest = last_mrw + t.mrw;
+    if (last_mrr + t.mrr > latest) latest = last_mrr + t.mrr;
+    if (last_srx + t.xsr > latest) latest = last_srx + t.xsr;
+    if (last_zq_latch + t.zqlat > latest) latest = last_zq_latch + t.zqlat;
+    if (last_cke_rise + t.xp > latest) latest = last_cke_rise + t.xp;
+    if (last_cke_change + t.cke > latest) latest = last_cke_change + t.cke;
+    if (fc_waiting && fc_from + fc_value > latest) latest = fc_from + fc_value;
+
+    // Write data still to send
+    if (wr_slot.last(last_data) && last_data + 1 > latest) latest = last_data + 1;
+    return latest;
   endfunction
 
   // Compare the operating set point's mode registers with a frequency set
@@ -585,7 +623,7 @@ module lnd_lpddr4_model
       end
       KindRefAb: begin
         if (!all_banks_idle()) fail("REF all banks with a bank open");
-        rule("RP_AB", pre_all, t.rp_ab, "REF after PRE all");
+        precharge_rules("REF all banks");
         last_refab = now;
         debt -= 8;
         refab_count++;
@@ -593,6 +631,7 @@ module lnd_lpddr4_model
       end
       KindMrw: begin
         if (!all_banks_idle()) fail($sformatf("MRW MR%0d with a bank open", ma));
+        precharge_rules($sformatf("MRW MR%0d", ma));
         last_mrw = now;
         if (ma == 13) begin
           if ((op & 8'h37) != 0) fail($sformatf("MR13 written with %h, other bits not zero", op));
@@ -633,6 +672,7 @@ module lnd_lpddr4_model
       end
       KindSre: begin
         if (!all_banks_idle()) fail("SRE with a bank open");
+        precharge_rules("SRE");
         in_sr = 1;
         last_sre = now;
       end
@@ -644,10 +684,12 @@ module lnd_lpddr4_model
       end
       KindZqStart: begin
         if (!all_banks_idle()) fail("ZQCAL START with a bank open");
+        precharge_rules("ZQCAL START");
         last_zq_start = now;
       end
       KindZqLatch: begin
         if (!all_banks_idle()) fail("ZQCAL LATCH with a bank open");
+        precharge_rules("ZQCAL LATCH");
         if (last_zq_start == Never) fail("ZQCAL LATCH without START");
         rule("ZQCAL", last_zq_start, t.zqcal, "ZQCAL LATCH after START");
         last_zq_start = Never;
@@ -814,7 +856,11 @@ module lnd_lpddr4_model
         word.release_cycle = now;
       end
       if (word.release_cycle <= last_release) word.release_cycle = last_release + 1;
-      if (drop_words > 0) begin
+      if (drop_words > 0 && drop_skip > 0) begin
+        drop_skip--;
+        last_release = word.release_cycle;
+        ret_q.push_back(word);
+      end else if (drop_words > 0) begin
         $display("lpddr4 %0d: read word at DFI clock %0d dropped", Channel, now);
         drop_words--;
       end else begin

@@ -459,6 +459,47 @@ module tb_lpddr4_model;
     end_step("MRW with banks open", 1);
     quiet();
 
+    // Commands that need every bank idle, early after a precharge
+    begin_step();
+    pre(0, 1);
+    idle(int'(t.rp_ab) - 2);
+    mrw(3, 8'h31);
+    end_step("MRW early after PRE all (RP_AB)", 1);
+    quiet();
+
+    begin_step();
+    act(2, 5);
+    idle(int'(t.ras));
+    pre(2, 0);
+    idle(int'(t.rp_pb) - 2);
+    mpc(8'h4F);
+    idle(int'(t.zqcal));
+    mpc(8'h51);
+    end_step("ZQCAL START early after PRE (RP_PB)", 1);
+    quiet();
+
+    begin_step();
+    act(3, 5);
+    idle(int'(t.ras));
+    pre(3, 0);
+    idle(int'(t.rp_pb) - 2);
+    simple(5'b11000);
+    idle(int'(t.sr) + 1);
+    simple(5'b10100);
+    idle(int'(t.xsr));
+    end_step("SRE early after PRE (RP_PB)", 1);
+    quiet();
+
+    begin_step();
+    act(4, 5);
+    idle(int'(t.ras));
+    pre(4, 0);
+    idle(int'(t.rp_pb));
+    refresh(0, 1);
+    idle(int'(t.rfc_ab));
+    end_step("REF all banks after RP_PB", 0);
+    quiet();
+
     begin_step();
     pre(0, 1);
     idle(int'(t.rp_ab) - 1);

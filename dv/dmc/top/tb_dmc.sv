@@ -954,6 +954,7 @@ module tb_dmc;
   `include "tb_dmc_tests.svh"
   `include "tb_dmc_perf_tests.svh"
   `include "tb_dmc_switch_tests.svh"
+  `include "tb_dmc_rule_tests.svh"
 
   // Refresh debt of the device models and of the register, for tracing
   initial begin
@@ -1016,7 +1017,8 @@ module tb_dmc;
     build_sets();
     share_sets();
     $display("tb_dmc: test %s, seed %0d", test_name, seed);
-    run_test(test_name);
+    if (rule_test_known(test_name)) run_rule_test(test_name);
+    else run_test(test_name);
     close_models();
     $display("tb_dmc: %0d passed, %0d failed", passed, failed);
     $finish;

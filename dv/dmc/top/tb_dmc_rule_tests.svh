@@ -1,0 +1,390 @@
+// DRAM and DFI rule tests of the DRAM controller testbench
+
+// Give the PHY model the waits that each channel's issued commands impose
+always @(negedge core_clk) begin
+  u_phy.busy_known = 1;
+  u_phy.busy_until[0] = g_chan[0].u_dram.busy_until();
+  u_phy.busy_until[1] = g_chan[1].u_dram.busy_until();
+end
+
+function automatic int model_errors();
+  return g_chan[0].u_dram.errors + g_chan[1].u_dram.errors + u_phy.errors;
+endfunction
+
+// Wait for STATUS.MR_BUSY to clear
+task automatic wait_mr_idle(output bit idle);
+  logic [31:0] value;
+  idle = 0;
+  for (int waited = 0; waited < 4000 && !idle; waited += 40) begin
+    reg_read(RegStatus, value);
+    idle = !value[16];
+  end
+endtask
+
+// One read to every bank of a channel, each to its own row, answered before the next step
+task automatic open_every_bank(input int channel, input int row_base);
+  bit done;
+  for (int bank = 0; bank < NumBanks; bank++) begin
+    void'(start_read(bank % NumPorts, 6'(bank), place_addr(channel, bank, row_base + bank, 3)));
+  end
+  drain(20000, done);
+  check(done, $sformatf("reads to the eight banks of channel %0d answered", channel));
+endtask
+
+// MRW and SRE right after the pages of every bank were closed
+task automatic test_rule_precharge();
+  int errors_before;
+  bit reached;
+  bit idle;
+  cfg_page_idle = 0;
+  power_on();
+  init_dram();
+
+  // Software MRW with every page open
+  for (int round = 0; round < 4; round++) begin
+    open_every_bank(0, 64 + 16 * round);
+    errors_before = model_errors();
+    note($sformatf("MRW MR23 on channel A with eight pages open (round %0d)", round));
+    reg_write(RegMrCmd, {1'b1, 13'b0, 1'b0, 1'b1, 8'(8'h21 + round), 2'b0, 6'd23});
+    wait_mr_idle(idle);
+    check(idle, "MRW done");
+    check(model_errors() == errors_before,
+          "MRW waits RP_AB after PRE all banks and RP_PB after each bank's PRE");
+  end
+
+  // Self-refresh entry with every page open
+  for (int round = 0; round < 2; round++) begin
+    open_every_bank(0, 200 + 16 * round);
+    errors_before = model_errors();
+    note($sformatf("CTRL.SR_ENTER with eight pages open (round %0d)", round));
+    reg_write(RegCtrl, 32'h2);
+    wait_state(4, 4000, reached);
+    check(reached, "self-refresh entered");
+    repeat (200) @(posedge aclk);
+    reg_write(RegCtrl, 32'h4);
+    wait_state(2, 4000, reached);
+    check(reached, "self-refresh left");
+    check(model_errors() == errors_before, "SRE waits out the precharge of every bank");
+  end
+endtask
+
+// Self-refresh entered from power-down and left by software a few clocks later
+task automatic test_rule_sr_exit();
+  logic [31:0] value;
+  bit reached;
+  int errors_before;
+  cfg_pd_idle = 20;
+  power_on();
+  init_dram();
+  errors_before = model_errors();
+  for (int round = 0; round < 24; round++) begin
+    all_ports_traffic(4, line_addr(0, 64 * round), 40'h1_0000, 30, 0, 1);
+    drain_check($sformatf("traffic before round %0d", round), 20000);
+    wait_state(3, 8000, reached);
+    check(reached, $sformatf("power-down entered (round %0d)", round));
+    repeat (round * 37 % 300) @(posedge aclk);
+    reg_write(RegCtrl, 32'h2);
+    repeat (round % 6 * 4) @(posedge aclk);
+    reg_write(RegCtrl, 32'h4);
+    wait_state(2, 8000, reached);
+    reg_read(RegSrCount, value);
+    check(reached, $sformatf("self-refresh left by CTRL.SR_EXIT, SR_COUNT %0d", value));
+    check(model_errors() == errors_before, $sformatf(
+          "no command but deselects before SRX (round %0d)", round));
+    errors_before = model_errors();
+  end
+  cfg_pd_idle = 0;
+endtask
+
+// A switch that waits for a PHY update taken in power-down
+task automatic test_rule_switch_hold();
+  bit reached;
+  int errors_before;
+  int result;
+  int waited;
+  cfg_pd_idle = 20;
+  power_on();
+  init_dram();
+  errors_before = model_errors();
+  for (int round = 0; round < 8; round++) begin
+    int target;
+    target = active_set == 0 ? 1 + round % 3 : 0;
+    all_ports_traffic(4, line_addr(1, 64 * round), 40'h1_0000, 30, 0, 1);
+    drain_check($sformatf("traffic before round %0d", round), 20000);
+    wait_state(3, 8000, reached);
+    check(reached, $sformatf("power-down entered (round %0d)", round));
+    repeat (round * 53 % 400) @(posedge aclk);
+    fork
+      u_phy.phy_update(round % 2, 600, waited);
+      begin
+        while (dfi_phyupd_ack == '0) @(posedge aclk);
+        note($sformatf(
+             "PHY update acknowledged in power-down, switch to the %s set", SetName[target]));
+        switch_to(target, 60000, result);
+      end
+    join
+    check(result == 1, $sformatf("switch after the update completes (round %0d)", round));
+    check(model_errors() == errors_before, $sformatf(
+          "only deselects from dfi_init_start to the end of FC (round %0d)", round));
+    errors_before = model_errors();
+  end
+  cfg_pd_idle = 0;
+endtask
+
+// PHY updates under traffic at the least latencies, with MR4 polled often
+task automatic test_rule_phyupd();
+  int waited;
+  int errors_before;
+  for (int set = 0; set < NumSets; set++) begin
+    sets[set].rl = 8'd1;
+    sets[set].rdlat_max = 8'd1;
+  end
+  share_sets();
+  cfg_mr4_interval = 1;
+  power_on();
+  init_dram();
+  background_traffic(30);
+  for (int round = 0; round < 40; round++) begin
+    errors_before = model_errors();
+    repeat (60 + $urandom_range(200)) @(posedge core_clk);
+    u_phy.phy_update(round % 2, 6, waited);
+    note($sformatf(
+         "PHY update %0d on channel %0d acknowledged after %0d DFI clocks", round, round % 2, waited
+         ));
+    check(model_errors() == errors_before, $sformatf(
+          "update %0d: no new command after the request, acknowledge in time", round));
+  end
+  stop_traffic("traffic across PHY updates");
+  cfg_mr4_interval = 0;
+endtask
+
+// LPDDR4-800 timing in every set, REFI 384
+function automatic void slow_sets();
+  for (int set = 0; set < NumSets; set++) begin
+    timing_t t;
+    int period;
+    period = 10000;
+    t = sets[set];
+    t.rcd = 8'(clocks(18.0, period));
+    t.rp_pb = 8'(clocks(18.0, period));
+    t.rp_ab = 8'(clocks(21.0, period));
+    t.ras = 8'(clocks(42.0, period));
+    t.rc = 8'(clocks(60.0, period));
+    t.rrd = 8'(clocks(10.0, period));
+    t.faw = 8'(clocks(40.0, period));
+    t.rtw = 8'((6 + 16 + 8 - 8 + 3) / 4 + 1);
+    t.wtr = 8'((8 + 16 + 3) / 4 + clocks(10.0, period));
+    t.rtp = 8'(clocks(7.5, period) + 2);
+    t.wr_pre = 8'((8 + 16 + 3) / 4 + clocks(18.0, period) + 1);
+    t.rfc_ab = 8'(clocks(280.0, period));
+    t.rfc_pb = 8'(clocks(140.0, period));
+    t.pbr2pbr = 8'(clocks(90.0, period));
+    t.mrw = 8'(at_least(clocks(10.0, period), 3));
+    t.xp = 8'(at_least(clocks(7.5, period), 2));
+    t.cke = 8'(clocks(7.5, period));
+    t.sr = 8'(clocks(15.0, period));
+    t.xsr = 8'(clocks(287.5, period));
+    t.zqlat = 8'(at_least(clocks(30.0, period), 2));
+    t.wl = 8'd2;
+    t.rl = 8'd2;
+    t.refi = 16'd384;
+    t.zqcal = 16'(clocks(1000.0, period));
+    t.fc = 16'(at_least(clocks(250.0, period), 40));
+    sets[set] = t;
+  end
+  share_sets();
+  for (int set = 0; set < NumSets; set++) u_phy.map_code(SetCode[set], set, 10000);
+endfunction
+
+// Keep every port busy with reads and writes that conflict in the rows of every bank
+task automatic conflict_port(input int port, input int write_pct);
+  int n;
+  n = 0;
+  while (!feed_stop) begin
+    if (live_bursts(port) < 40) begin
+      logic [AddrWidth-1:0] addr;
+      addr = place_addr($urandom_range(1), $urandom_range(7), 32 + $urandom_range(7),
+                        $urandom_range(31));
+      if ($urandom_range(99) < write_pct) begin
+        void'(start_write(port, 6'(n % 16), addr, random_line(), '1));
+      end else begin
+        void'(start_read(port, 6'(n % 16), addr));
+      end
+      n++;
+    end else begin
+      @(posedge aclk);
+    end
+  end
+endtask
+
+// Run traffic and read the refresh debt of both channels as it goes
+task automatic debt_run(input bit conflicts, input int cycles, input string what);
+  logic [31:0] value;
+  int highest;
+  feed_stop = 0;
+  highest   = -128;
+  fork
+    if (conflicts) conflict_port(0, 30);
+    else feed_port(0, 1, 30, 64'h4_0000);
+    if (conflicts) conflict_port(1, 30);
+    else feed_port(1, 1, 30, 64'h4_0000);
+    if (conflicts) conflict_port(2, 30);
+    else feed_port(2, 1, 30, 64'h4_0000);
+    if (conflicts) conflict_port(3, 30);
+    else feed_port(3, 1, 30, 64'h4_0000);
+    begin
+      for (int waited = 0; waited < cycles; waited += 200) begin
+        repeat (200) @(posedge aclk);
+        reg_read(RegRefreshDebt, value);
+        if ($signed(value[7:0]) > highest) highest = $signed(value[7:0]);
+        if ($signed(value[15:8]) > highest) highest = $signed(value[15:8]);
+      end
+      feed_stop = 1;
+    end
+  join
+  drain_check(what, 60000);
+  note($sformatf(
+       "%s: REFRESH_DEBT read up to %0d, the devices saw %0d and %0d",
+       what,
+       highest,
+       g_chan[0].u_dram.debt_max,
+       g_chan[1].u_dram.debt_max
+       ));
+  check(g_chan[0].u_dram.debt_max <= 64 && g_chan[1].u_dram.debt_max <= 64, $sformatf(
+        "%s: refresh debt at the pins stays within +64", what));
+endtask
+
+// MR4 rate 6 at LPDDR4-800 with ZQ calibration and MR4 polls every 128 DFI clocks
+task automatic test_rule_debt();
+  slow_sets();
+  cfg_mr4_interval = 2;
+  cfg_zq_interval  = 2;
+  power_on();
+  init_dram();
+  reg_write(RegMr4Limit, 32'h7);
+  g_chan[0].u_dram.mr4_value = 8'h06;
+  g_chan[1].u_dram.mr4_value = 8'h06;
+  debt_run(0, 60000, "random traffic at LPDDR4-800, MR4 rate 6");
+  cfg_mr4_interval = 0;
+  cfg_zq_interval  = 200;
+endtask
+
+// MR4 rate 7 at the LPDDR4-1066 set (REFI 521) with MR4 polled every 64 DFI clocks and row
+// conflicts
+task automatic test_rule_debt_hot();
+  boot_set = 3;
+  cfg_mr4_interval = 1;
+  power_on();
+  init_dram();
+  reg_write(RegMr4Limit, 32'h7);
+  g_chan[0].u_dram.mr4_value = 8'h07;
+  g_chan[1].u_dram.mr4_value = 8'h07;
+  debt_run(1, 60000, "row conflicts on every bank, MR4 rate 7");
+  cfg_mr4_interval = 0;
+endtask
+
+// Reads queued on channel A when the PHY drops the sixth data word
+task automatic test_rule_timeout_en();
+  bit seen;
+  logic [31:0] value;
+  power_on();
+  init_dram();
+  allow_slverr(1);
+  g_chan[0].u_dram.drop_skip  = 5;
+  g_chan[0].u_dram.drop_words = 1;
+  note("24 reads to channel A, the sixth read word dropped");
+  for (int n = 0; n < 24; n++) begin
+    void'(start_read(n % NumPorts, 6'(n % 4), place_addr(0, n % 8, 40 + n / 8, n)));
+  end
+  drain_check("reads around the time-out", 40000);
+  wait_irq(IrqRdTimeout, 4000, seen);
+  check(seen, "RD_TIMEOUT raised");
+  note($sformatf("%0d read words reached channel A's device", g_chan[0].u_dram.rd_words));
+  reg_write(RegCtrl, 32'h8);
+  for (int waited = 0; waited < 100; waited++) begin
+    reg_read(RegStatus, value);
+    if (value[13:12] == 2'b00) break;
+    repeat (20) @(posedge aclk);
+  end
+  check(value[13:12] == 2'b00, "RECOVER restarts the channel");
+  allow_slverr(0);
+  check(model_errors() == 0, "dfi_rddata_en high for every RD sent, also after the time-out");
+endtask
+
+// Reads and writes of one port to a few lines, IDs 0 and 1, until feed_stop
+task automatic hot_feed(input int port, input logic [AddrWidth-1:0] hot[8]);
+  while (!feed_stop) begin
+    if (live_bursts(port) < 40) begin
+      logic [AddrWidth-1:0] addr;
+      addr = hot[$urandom_range(7)];
+      if ($urandom_range(99) < 30) begin
+        void'(start_write(port, 6'($urandom_range(1)), addr, random_line(), '1));
+      end else begin
+        void'(start_read(port, 6'($urandom_range(1)), addr));
+      end
+    end else begin
+      @(posedge aclk);
+    end
+  end
+endtask
+
+// Hot lines of channel B, one read word dropped a round, then recovery
+task automatic test_rule_drop_order();
+  logic [AddrWidth-1:0] hot[8];
+  logic [31:0] value;
+  bit seen;
+  power_on();
+  init_dram();
+  allow_slverr(1);
+
+  // The read enables after a time-out have their own test, so their check is waived here
+  g_chan[1].u_dram.waive_missing_rddata_en = 1;
+  for (int line = 0; line < 8; line++) hot[line] = place_addr(1, line % 4, 20 + line / 4, line);
+  for (int round = 0; round < 24; round++) begin
+    note($sformatf("drop order round %0d", round));
+    feed_stop = 0;
+    fork
+      hot_feed(0, hot);
+      hot_feed(1, hot);
+      hot_feed(2, hot);
+      hot_feed(3, hot);
+      begin
+        repeat (300 + $urandom_range(200)) @(posedge aclk);
+        g_chan[1].u_dram.drop_words = 1;
+        repeat (3000) @(posedge aclk);
+        feed_stop = 1;
+      end
+    join
+    drain_check($sformatf("hot-line traffic of round %0d", round), 40000);
+    wait_irq(IrqRdTimeout, 4000, seen);
+    check(seen, $sformatf("RD_TIMEOUT raised in round %0d", round));
+    reg_write(RegErrAddrLo, 32'h8000_0000);
+    reg_write(RegCtrl, 32'h8);
+    for (int waited = 0; waited < 100; waited++) begin
+      reg_read(RegStatus, value);
+      if (value[13:12] == 2'b00) break;
+      repeat (20) @(posedge aclk);
+    end
+    check(value[13:12] == 2'b00, $sformatf("RECOVER restarts channel B in round %0d", round));
+  end
+  allow_slverr(0);
+endtask
+
+// Tests of this file; returns 0 for a name it does not hold
+function automatic bit rule_test_known(string name);
+  return name inside {"rule_precharge", "rule_sr_exit", "rule_switch_hold", "rule_phyupd",
+                      "rule_debt", "rule_debt_hot", "rule_timeout_en", "rule_drop_order"};
+endfunction
+
+task automatic run_rule_test(input string name);
+  case (name)
+    "rule_precharge": test_rule_precharge();
+    "rule_sr_exit": test_rule_sr_exit();
+    "rule_switch_hold": test_rule_switch_hold();
+    "rule_phyupd": test_rule_phyupd();
+    "rule_debt": test_rule_debt();
+    "rule_debt_hot": test_rule_debt_hot();
+    "rule_timeout_en": test_rule_timeout_en();
+    default: test_rule_drop_order();
+  endcase
+endtask
