@@ -247,11 +247,6 @@ module lnd_lpddr4_model
     end
   endfunction
 
-  // Last DFI clock of a refresh of a bank, per bank or all banks
-  function automatic longint last_refresh(int bank);
-    return bank_refpb[bank] > last_refab ? bank_refpb[bank] : last_refab;
-  endfunction
-
   // End of the waits that the commands issued so far still impose on the channel
   function automatic longint busy_until();
     timing_t t;

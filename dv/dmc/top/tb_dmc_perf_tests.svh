@@ -114,51 +114,94 @@ task automatic test_perf_mix();
   drain_check("mixed traffic", 40000);
 endtask
 
-// Unloaded read to an idle bank
+// Unloaded reads to idle banks; a read that meets a refresh of its bank is left out
 task automatic test_perf_latency();
   longint samples[$];
   longint sorted[$];
   real allowance;
-  real measured;
+  real worst;
+  real median;
   timing_t t;
   int phy_latency;
-  phy_latency   = 3;
+  int discarded;
+  int wanted;
+  phy_latency = 3;
   cfg_page_idle = 8;
+  wanted = 32;
+  discarded = 0;
   power_on();
   init_dram();
   g_chan[0].u_dram.fixed_latency = phy_latency;
   g_chan[1].u_dram.fixed_latency = phy_latency;
   t = sets[0];
-  for (int n = 0; n < 9; n++) begin
-    int handle;
+  for (int n = 0; n < 4 * wanted && samples.size() < wanted; n++) begin
+    int ticket;
+    int port;
+    int channel;
+    int bank;
     bit done;
     longint first;
+    longint issued;
+    longint start_clock;
+    longint refreshed;
+    longint refreshed_all;
+    port = n % NumPorts;
+    channel = n % 2;
+    bank = n / 2 % NumBanks;
     repeat (300) @(posedge aclk);
-    handle = start_read(n % NumPorts, 6'h1, place_addr(n % 2, n % 8, 100 + n, n));
-    wait_handle(n % NumPorts, handle, 20000, done);
-    `DMC_BFM_GET(n % NumPorts, first, get_first_cycle(handle_of(handle)))
-    begin
-      longint issued;
-      `DMC_BFM_GET(n % NumPorts, issued, get_addr_cycle(handle_of(handle)))
+    start_clock = dfi_clock;
+    ticket = start_read(port, 6'h1, place_addr(channel, bank, 100 + n, n % 32));
+    wait_handle(port, ticket, 20000, done);
+    if (!done) check(0, $sformatf("unloaded read %0d answered", n));
+    `DMC_BFM_GET(port, first, get_first_cycle(handle_of(ticket)))
+    `DMC_BFM_GET(port, issued, get_addr_cycle(handle_of(ticket)))
+
+    // Leave out a read whose bank was refreshed from RFC_PB or RFC_AB before its AR to its answer
+    if (channel == 0) begin
+      refreshed = g_chan[0].u_dram.bank_refpb[bank];
+      refreshed_all = g_chan[0].u_dram.last_refab;
+    end else begin
+      refreshed = g_chan[1].u_dram.bank_refpb[bank];
+      refreshed_all = g_chan[1].u_dram.last_refab;
+    end
+    if (refreshed_all >= start_clock - longint'(t.rfc_ab)) refreshed = refreshed_all;
+    else if (refreshed < start_clock - longint'(t.rfc_pb)) refreshed = -1;
+    if (refreshed >= 0) begin
+      discarded++;
+      note($sformatf(
+           "read %0d to bank %0d of channel %0d met a refresh at DFI clock %0d, %0d aclk cycles left out",
+           n,
+           bank,
+           channel,
+           refreshed,
+           first - issued
+           ));
+    end else begin
       samples.push_back(first - issued);
     end
   end
+  check(samples.size() >= wanted, $sformatf(
+        "%0d unloaded reads measured, %0d wanted", samples.size(), wanted));
   sorted = samples;
   sorted.sort();
-  measured = real'(sorted[sorted.size()/2]) * 2.0 * AclkHalf;
+  worst = real'(sorted[sorted.size()-1]) * 2.0 * AclkHalf;
+  median = real'(sorted[sorted.size()/2]) * 2.0 * AclkHalf;
   allowance = real'(int'(t.rcd) + int'(t.rl) + 4 + phy_latency + 12) * SetPeriod[0] +
       8.0 * 2.0 * AclkHalf;
   note($sformatf(
-       "perf unloaded read: AR to first R beat %0d to %0d aclk cycles, median %0.1f ns, allowed %0.1f ns (RCD %0d, RL %0d, burst 4, PHY %0d, plus 12 DFI clocks and 8 aclk cycles)",
+       "perf unloaded read: AR to first R beat %0d to %0d aclk cycles, worst %0.1f ns, median %0.1f ns, %0d reads kept, %0d met a refresh and were left out, allowed %0.1f ns (RCD %0d, RL %0d, burst 4, PHY %0d, plus 12 DFI clocks and 8 aclk cycles)",
        sorted[0],
        sorted[sorted.size()-1],
-       measured / 1000.0,
+       worst / 1000.0,
+       median / 1000.0,
+       samples.size(),
+       discarded,
        allowance / 1000.0,
        t.rcd,
        t.rl,
        phy_latency
        ));
-  check(measured <= allowance, "unloaded read latency within the specification's allowance");
+  check(worst <= allowance, "worst unloaded read latency within the specification's allowance");
   cfg_page_idle = 0;
 endtask
 
