@@ -311,16 +311,16 @@ task automatic test_rule_timeout_en();
   check(model_errors() == 0, "dfi_rddata_en high for every RD sent, also after the time-out");
 endtask
 
-// Reads and writes of one port to a few lines, IDs 0 and 1, until feed_stop
+// Reads of one ID and writes of one port to a few lines, until feed_stop
 task automatic hot_feed(input int port, input logic [AddrWidth-1:0] hot[8]);
   while (!feed_stop) begin
     if (live_bursts(port) < 40) begin
       logic [AddrWidth-1:0] addr;
       addr = hot[$urandom_range(7)];
       if ($urandom_range(99) < 30) begin
-        void'(start_write(port, 6'($urandom_range(1)), addr, random_line(), '1));
+        void'(start_write(port, 6'($urandom_range(3)), addr, random_line(), '1));
       end else begin
-        void'(start_read(port, 6'($urandom_range(1)), addr));
+        void'(start_read(port, 6'h0, addr));
       end
     end else begin
       @(posedge aclk);
@@ -332,6 +332,7 @@ endtask
 task automatic test_rule_drop_order();
   logic [AddrWidth-1:0] hot[8];
   logic [31:0] value;
+  int rounds;
   bit seen;
   power_on();
   init_dram();
@@ -340,7 +341,8 @@ task automatic test_rule_drop_order();
   // The read enables after a time-out have their own test, so their check is waived here
   g_chan[1].u_dram.waive_missing_rddata_en = 1;
   for (int line = 0; line < 8; line++) hot[line] = place_addr(1, line % 4, 20 + line / 4, line);
-  for (int round = 0; round < 24; round++) begin
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 24;
+  for (int round = 0; round < rounds; round++) begin
     note($sformatf("drop order round %0d", round));
     feed_stop = 0;
     fork
@@ -355,7 +357,6 @@ task automatic test_rule_drop_order();
         feed_stop = 1;
       end
     join
-    drain_check($sformatf("hot-line traffic of round %0d", round), 40000);
     wait_irq(IrqRdTimeout, 4000, seen);
     check(seen, $sformatf("RD_TIMEOUT raised in round %0d", round));
     reg_write(RegErrAddrLo, 32'h8000_0000);
@@ -366,6 +367,7 @@ task automatic test_rule_drop_order();
       repeat (20) @(posedge aclk);
     end
     check(value[13:12] == 2'b00, $sformatf("RECOVER restarts channel B in round %0d", round));
+    drain_check($sformatf("hot-line traffic of round %0d", round), 40000);
   end
   allow_slverr(0);
 endtask
