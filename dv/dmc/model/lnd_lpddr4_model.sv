@@ -139,6 +139,8 @@ module lnd_lpddr4_model
   bit mr2_written[2];
   logic [7:0] mr13 = '0;
   int reported_rate = 3;
+  int pending_rate = 3;
+  longint pending_rate_at = Never;
   int refresh_acc = 0;
 
   // Data bus and memory
@@ -337,6 +339,7 @@ module lnd_lpddr4_model
     end
     mr13 = '0;
     reported_rate = 3;
+    pending_rate_at = Never;
     refresh_acc = 0;
     debt = 0;
     rd_slot.delete();
@@ -370,6 +373,12 @@ module lnd_lpddr4_model
   // Refresh debt in eighths of tREFI
   function automatic void debt_step();
     int rate_scale;
+
+    // The controller learns a new MR4 rate when the MRR data reaches it
+    if (pending_rate_at != Never && now >= pending_rate_at) begin
+      reported_rate   = pending_rate;
+      pending_rate_at = Never;
+    end
     if (!initialized || in_sr || tm().refi == 0) return;
     rate_scale = reported_rate >= 5 ? 4 : reported_rate == 4 ? 2 : 1;
     refresh_acc += 8 * rate_scale;
@@ -384,8 +393,11 @@ module lnd_lpddr4_model
     if (debt > debt_max) debt_max = debt;
     if (debt < debt_min) debt_min = debt;
     checks++;
-    if (debt > 64 || debt < -64) begin
-      if (!debt_out) fail($sformatf("refresh debt %0d outside -64..+64", debt));
+    // The controller counts intervals at a phase the pins do not show, so its count may trail
+    // the debt seen here by one
+    if (debt > 64 + 1 || debt < -64 - 1) begin
+      if (!debt_out)
+        fail($sformatf("refresh debt %0d outside -64..+64 and the one eighth of phase", debt));
       debt_out = 1;
     end else begin
       debt_out = 0;
@@ -657,7 +669,8 @@ module lnd_lpddr4_model
         slot.col = 0;
         if (ma == 4) begin
           slot.mr_value = mr4_value;
-          reported_rate = int'(mr4_value[2:0]);
+          pending_rate = int'(mr4_value[2:0]);
+          pending_rate_at = now + t.rl + (fixed_latency > 0 ? fixed_latency : t.rdlat_max);
         end else if (ma == 13) begin
           slot.mr_value = mr13;
         end else begin
