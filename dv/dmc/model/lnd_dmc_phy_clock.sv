@@ -55,6 +55,7 @@ module lnd_dmc_phy_clock
   // End of the waits that each channel's issued commands impose, when the testbench keeps them
   bit busy_known = 0;
   longint busy_until[NumChannels];
+  bit set_point_ahead = 0;
 
   // Report a violation; a self-test that provokes them prints instead
   bit expect_errors = 0;
@@ -238,7 +239,8 @@ module lnd_dmc_phy_clock
   end
 
   // No command starts once an update request is seen, except those already under way. An
-  // update that abandons a switch lets the sequencer restore the old set point first.
+  // update that abandons a switch, or comes after the set point moved and before the clock
+  // change began, lets the sequencer restore the old set point first.
   always @(posedge core_clk) begin
     if (!active) begin
       update_seen = -1;
@@ -247,7 +249,7 @@ module lnd_dmc_phy_clock
     end else begin
       if (update_seen < 0) begin
         update_seen = cycle;
-        update_abandons = dfi_init_start != '0 && dfi_init_complete == '1;
+        update_abandons = (dfi_init_start != '0 && dfi_init_complete == '1) || set_point_ahead;
       end
       checks++;
       if (!update_abandons && dfi_cs != '0 && cycle - update_seen >= update_grace) begin

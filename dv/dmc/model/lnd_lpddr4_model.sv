@@ -249,6 +249,11 @@ module lnd_lpddr4_model
     end
   endfunction
 
+  // The operating set point has moved ahead of the clock, inside a switch
+  function automatic bit set_point_ahead();
+    return mr2_written[fsp_op()] && mr_fsp[fsp_op()][2] !== set_mrs[clock_set].mr2;
+  endfunction
+
   // End of the waits that the commands issued so far still impose on the channel
   function automatic longint busy_until();
     timing_t t;

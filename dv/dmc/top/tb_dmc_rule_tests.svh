@@ -3,6 +3,7 @@
 // Give the PHY model the waits that each channel's issued commands impose
 always @(negedge core_clk) begin
   u_phy.busy_known = 1;
+  u_phy.set_point_ahead = g_chan[0].u_dram.set_point_ahead();
   u_phy.busy_until[0] = g_chan[0].u_dram.busy_until();
   u_phy.busy_until[1] = g_chan[1].u_dram.busy_until();
 end
