@@ -119,14 +119,19 @@ the clock before and has not come, and the unit:
    ``seq_dfi_recover``,
 2. pulses ``dfi_regs_timeout_valid`` with the head tag, which is the read that
    owns the missing word,
-3. drives no further read data enables and ignores ``dfi_rddata_valid`` for
-   ``RL + RDLAT_MAX + 8`` clocks, and in every clock while stopped,
+3. ignores ``dfi_rddata_valid`` for ``RL + RDLAT_MAX + 8`` clocks, and in
+   every clock while stopped,
 4. answers every tag in the FIFO, one a clock, in order: lines and drops
    SLVERR with data zero, MRRs with value zero.
 
-A late word that arrives in the clock of the time-out is ignored too. While
-stopped, new RD and MRR commands still reach the pins but get no enable, and
-their tags are answered as in step 4. Writes already issued send their data.
+A late word that arrives in the clock of the time-out is ignored too. The
+read data enables of every read already on the pins are still driven at
+``t + RL``, because the DRAM answers those reads whatever the controller does
+with the data. The same holds for an MRR sent while stopped (the scheduler
+answers queued reads by drops then), whose tag is answered as in step 4.
+Enables of a stopped channel are not timed, and each one holds the discard
+window open for ``RDLAT_MAX + 8`` clocks, so that its data has passed before
+the unit can be idle. Writes already issued send their data.
 ``dfi_seq_idle`` stays low until the window has run out and the FIFO is
 empty. The sequencer must see it high before it pulses ``seq_dfi_recover``,
 because the unit accepts read data again from the clock after the pulse.
@@ -256,13 +261,14 @@ bind the checkers into every instance.
        each write's burst; write bursts never overlap; a slot is released only
        with write data
    * - DFI
-     - ``dfi_rddata_en`` is high exactly RL after each read or MRR while the
-       channel runs, and never without one
+     - ``dfi_rddata_en`` is high exactly RL after each read or MRR, also
+       while the channel is stopped, and never without one
    * - DFI
      - One line answer per RD or drop and one value per MRR, never more, and
        all of them once the FIFO is empty
    * - DFI
-     - The stop holds until recovery, recovery comes only while idle, a
+     - The stop holds until recovery, recovery comes only while idle and at
+       least ``RDLAT_MAX`` clocks after the last enable, a
        time-out is reported once per stop, drops come only while stopped,
        chip select is never high in a second clock, and idle means no data
        due
@@ -298,15 +304,17 @@ Run it with the simulator's file list ``dv/dmc/dfi/tb_dmc_dfi.f`` and top
        slot release with the last word, junk on the buffer output when it is
        not read
    * - PHY model
-     - Read data enables at ``t + RL``, words returned in order at random
-       latencies up to ``RDLAT_MAX``, line routing, data and OKAY, MRR values
+     - Read data enables at ``t + RL`` for every read, also while stopped,
+       words returned in order at random latencies up to ``RDLAT_MAX`` for
+       every read on the pins, line routing, data and OKAY, MRR values
    * - Time-out
      - A dropped word and a late word (PHY latency at ``RDLAT_MAX``): report
        clock and named read, stop, SLVERR with data zero for that read and
-       every later one, zero MRR values, drops while stopped, recovery and
-       traffic after it
+       every later one, zero MRR values, drops and MRRs while stopped,
+       recovery as soon as the unit is idle and traffic after it
    * - Idle and CKE
-     - Idle only with nothing outstanding, idle reached after every drain; CKE
+     - Idle only with nothing outstanding and no read data still due from
+       the PHY, idle reached after every drain; CKE
        from ``CmdPde`` and ``CmdPdx``
 
 It ends with the line ``tb_dmc_dfi: N passed, 0 failed`` and fails on any

@@ -92,6 +92,7 @@ module lnd_dmc_dfi_rd
   logic timeout_now;
   logic stopped_q;
   logic [WindowWidth-1:0] window_q;
+  logic [WindowWidth-1:0] window_after_enable;
 
   logic head_read;
   logic accept;
@@ -155,12 +156,9 @@ module lnd_dmc_dfi_rd
 
   assign en_pop = !en_empty && (en_head.due == now);
 
-  // Enables stop with the channel, and reads issued while stopped get none
+  // Every read on the pins gets its enables, also after a time-out, because the DRAM answers it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      en_q      <= 1'b0;
-      en_left_q <= '0;
-    end else if (stopped_q || timeout_now) begin
       en_q      <= 1'b0;
       en_left_q <= '0;
     end else if (en_pop) begin
@@ -183,7 +181,7 @@ module lnd_dmc_dfi_rd
       expiry_q <= '0;
     end else begin
       expiry_q[now[RingWidth-1:0]] <= 1'b0;
-      if (en_q) begin
+      if (en_q && !stopped_q) begin
         expiry_q[now[RingWidth-1:0]+rdlat_max] <= 1'b1;
       end
     end
@@ -209,7 +207,10 @@ module lnd_dmc_dfi_rd
     end
   end
 
-  // Stop, discard window and report of the first late read
+  // Stop, discard window and report of the first late read. An enable of a stopped channel
+  // holds the window open until its data is past, so that no new read takes that data.
+  assign window_after_enable = WindowWidth'(rdlat_max) + WindowExtra;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stopped_q       <= 1'b0;
@@ -226,7 +227,9 @@ module lnd_dmc_dfi_rd
         if (seq_dfi_recover) begin
           stopped_q <= 1'b0;
         end
-        if (window_q != '0) begin
+        if (en_q && stopped_q && (window_q < window_after_enable)) begin
+          window_q <= window_after_enable;
+        end else if (window_q != '0) begin
           window_q <= window_q - 1'b1;
         end
       end

@@ -5,6 +5,7 @@ bind lnd_dmc_dfi lnd_dmc_dfi_chk u_lnd_dmc_dfi_chk (
     .rst_n                      (rst_n),
     .timing_wl                  (timing.wl),
     .timing_rl                  (timing.rl),
+    .timing_rdlat_max           (timing.rdlat_max),
     .sched_dfi_cmd_valid        (sched_dfi_cmd_valid),
     .sched_dfi_cmd              (sched_dfi_cmd),
     .tag_push                   (u_rd.tag_push),

@@ -7,6 +7,7 @@ module lnd_dmc_dfi_chk
     input logic                     rst_n,
     input logic     [          7:0] timing_wl,
     input logic     [          7:0] timing_rl,
+    input logic     [          7:0] timing_rdlat_max,
     input logic                     sched_dfi_cmd_valid,
     input dfi_cmd_t                 sched_dfi_cmd,
     input logic                     tag_push,
@@ -30,6 +31,7 @@ module lnd_dmc_dfi_chk
 );
 
   localparam int Horizon = 520;
+  localparam int SinceMax = 255;
 
   logic [Horizon-1:0] wr_expect_q;
   logic [Horizon-1:0] rd_expect_q;
@@ -47,6 +49,7 @@ module lnd_dmc_dfi_chk
   longint lines_returned_q;
   longint mrr_pushed_q;
   longint mrr_returned_q;
+  int since_enable_q;
 
   assign cmd_write = sched_dfi_cmd_valid &&
       (sched_dfi_cmd.kind == CmdWr || sched_dfi_cmd.kind == CmdMwr);
@@ -88,9 +91,17 @@ module lnd_dmc_dfi_chk
           rd_expect_q[rd_start+word-1] <= 1'b1;
         end
       end
-      if (dfi_stopped || dfi_regs_timeout_valid) begin
-        rd_expect_q <= '0;
-      end
+    end
+  end
+
+  // Clocks since the last read data enable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_enable_q <= SinceMax;
+    end else if (dfi_rddata_en) begin
+      since_enable_q <= 1;
+    end else if (since_enable_q < SinceMax) begin
+      since_enable_q <= since_enable_q + 1;
     end
   end
 
@@ -128,11 +139,10 @@ module lnd_dmc_dfi_chk
       dfi_queue_wdb_release_valid |-> dfi_wrdata_en)
   else $error("lnd_dmc_dfi: buffer slot released outside its data");
 
-  // Read data enables RL after each read, none while stopped
+  // Read data enables RL after each read, also while stopped
   assert property (@(posedge clk) disable iff (!rst_n) dfi_rddata_en |-> rd_expect_q[0])
   else $error("lnd_dmc_dfi: dfi_rddata_en without a read RL before");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_expect_q[0] && !dfi_stopped |-> dfi_rddata_en)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_expect_q[0] |-> dfi_rddata_en)
   else $error("lnd_dmc_dfi: dfi_rddata_en missing RL after a read");
   assert property (@(posedge clk) disable iff (!rst_n) (cmd_read || cmd_mrr) |-> !rd_overlap)
   else $error("lnd_dmc_dfi: read data bursts overlap");
@@ -163,6 +173,9 @@ module lnd_dmc_dfi_chk
   // Recovery only once the discard window has run out
   assert property (@(posedge clk) disable iff (!rst_n) seq_dfi_recover |-> dfi_seq_idle)
   else $error("lnd_dmc_dfi: recovery while read data may still arrive");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_dfi_recover && dfi_stopped |-> since_enable_q >= int'(timing_rdlat_max))
+  else $error("lnd_dmc_dfi: recovery before the data of the last read data enable");
 
   // Commands start at phase 0 and chip selects mark only first clocks
   assert property (@(posedge clk) disable iff (!rst_n) !dfi_cs[1] && !dfi_cs[3])

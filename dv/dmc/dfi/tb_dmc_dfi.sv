@@ -461,9 +461,7 @@ module tb_dmc_dfi;
       longint enable;
       longint latency;
       enable = start + longint'(word);
-      if (!stopped_seen) begin
-        rden_expect[enable] = 1'b1;
-      end
+      rden_expect[enable] = 1'b1;
       latency = tight_latency ? longint'(timing.rdlat_max) :
           longint'(between(1, int'(timing.rdlat_max)));
       ret.due = enable + latency;
@@ -489,10 +487,9 @@ module tb_dmc_dfi;
         inject_late = 1'b0;
         continue;
       end
-      if (!stopped_seen) begin
-        phy.push_back(ret);
-        phy_last = ret.due;
-      end
+      // The DRAM answers every read on the pins, also while the channel ignores its data
+      phy.push_back(ret);
+      phy_last = ret.due;
     end
     tags.push_back(tag);
   endtask
@@ -527,8 +524,9 @@ module tb_dmc_dfi;
       // The scheduler answers queued reads by drops while stopped
       if (pick < 50 && tags.size() < MaxTags) begin
         cmd.kind = CmdDrop;
-      end else if (pick < 60 && tags.size() < MaxTags) begin
+      end else if (pick < 60 && tags.size() < MaxTags && rd_start >= rd_bus_free) begin
         cmd.kind = CmdMrr;
+        rd_bus_free = rd_start + 2;
       end else if (pick < 80) begin
         cmd.kind = cmd_kind_t'(between(int'(CmdPre), int'(CmdRefPb)));
       end else begin
@@ -689,15 +687,6 @@ module tb_dmc_dfi;
             ));
       timeout_expected = 1'b0;
       stopped_seen = 1'b1;
-      begin
-        longint cancelled[$];
-        foreach (rden_expect[at]) begin
-          if (at >= cyc) begin
-            cancelled.push_back(at);
-          end
-        end
-        foreach (cancelled[n]) rden_expect.delete(cancelled[n]);
-      end
     end
     if (timeout_expected && cyc > timeout_first + 1) begin
       check(1'b0, "late word not reported");
@@ -723,6 +712,8 @@ module tb_dmc_dfi;
       check(!sent_prev && !sent_prev2, "idle right after a command");
       if (!sent_now) begin
         check(tags.size() == 0, "idle with a read outstanding");
+        check(phy.size() == 0, $sformatf(
+              "idle while the PHY still owes %0d read data words", phy.size()));
         check(wr_expect.size() == 0, "idle with write data to send");
       end
     end
@@ -823,7 +814,16 @@ module tb_dmc_dfi;
     end
     check(stopped_seen, "channel did not stop");
     run(200, 60);
-    drain("after the time-out");
+
+    // Recover as soon as the channel is idle, so that read data still due would reach new reads
+    generate_on = 1'b0;
+    waited = 0;
+    while ((tags.size() != 0 || wr_expect.size() != 0 || !dfi_seq_idle) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(dfi_seq_idle && tags.size() == 0 && wr_expect.size() == 0, $sformatf(
+          "after the time-out: not idle after %0d clocks", waited));
     check(dfi_stopped, "stop not held until recovery");
     recover_now = 1'b1;
     @(posedge clk);
