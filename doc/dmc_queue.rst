@@ -269,7 +269,7 @@ Three checkers hold the rules of this note as concurrent assertions.
        channel gets SLVERR at once. Every popped line frees one slot, and a
        purge is done only with nothing of the port left
 
-Two unit testbenches in ``dv/dmc/queue`` drive the units alone. Each runs in
+Three unit testbenches in ``dv/dmc/queue`` drive the units alone. Each runs in
 the simulator and in Verilator, with its file list and the testbench's name as
 the top, and ends with ``NAME: N passed, 0 failed``.
 
@@ -297,3 +297,13 @@ specification and follows each read to its line and each write to its B. The
 phases hold one port at its read cap and one port's B crossing full while the
 other ports must still move work, stop one channel's queues, stop each
 channel for writes, and purge two ports with lines still in their buffers.
+
+``tb_dmc_drop_order`` joins one queue to the scheduler's pick
+(``lnd_dmc_sched_pick``), with the pick's registered drop set, the masks of
+the last two picks and the issue stage modelled as the scheduler has them. It
+first activates the row of the older of two reads of one port and ID in the
+clock before the channel stops, then runs rounds of random reads of two ports
+and two IDs, with random row and column candidates of ready reads, each round
+ending in a stop that drops every queued read. At every issue report it checks
+that no older read of the same port and ID is still queued, by its own
+numbering of the entries.

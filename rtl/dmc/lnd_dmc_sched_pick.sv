@@ -51,6 +51,11 @@ module lnd_dmc_sched_pick
   entry_vec_t rd_col;
   entry_vec_t rd_row;
   entry_vec_t rd_drop_ok;
+  entry_vec_t rd_drop_first;
+  port_idx_t last_port;
+  axi_id_t last_id;
+  port_idx_t prev_port;
+  axi_id_t prev_id;
   entry_vec_t wr_col;
   entry_vec_t wr_row;
   logic queue_ok;
@@ -89,6 +94,24 @@ module lnd_dmc_sched_pick
   assign rd_mask = mask_last.reads | mask_prev.reads;
   assign wr_mask = mask_last.writes | mask_prev.writes;
 
+  // Port and ID of the reads of the last two picks
+  always_comb begin
+    last_port = '0;
+    last_id   = '0;
+    prev_port = '0;
+    prev_id   = '0;
+    for (int i = 0; i < EntryCount; i++) begin
+      if (mask_last.reads[i]) begin
+        last_port = last_port | rd_view[i].port;
+        last_id   = last_id | rd_view[i].id;
+      end
+      if (mask_prev.reads[i]) begin
+        prev_port = prev_port | rd_view[i].port;
+        prev_id   = prev_id | rd_view[i].id;
+      end
+    end
+  end
+
   // Entries that can go now
   always_comb begin
     for (int i = 0; i < EntryCount; i++) begin
@@ -99,18 +122,26 @@ module lnd_dmc_sched_pick
       rd_col[i] = rd_cand[i].column && rd_free && !col_mask;
       rd_row[i] = rd_cand[i].row && rd_free && !(rd_cand[i].activate && act_mask);
       rd_drop_ok[i] = rd_drop[i] && !rd_mask[i] && port_ok[rd_view[i].port];
+      rd_drop_first[i] = rd_drop_ok[i] &&
+          !(((rd_older[i] & mask_last.reads) != '0) &&
+            (rd_view[i].port == last_port) && (rd_view[i].id == last_id)) &&
+          !(((rd_older[i] & mask_prev.reads) != '0) &&
+            (rd_view[i].port == prev_port) && (rd_view[i].id == prev_id));
       wr_col[i] = wr_cand[i].column && wr_free && !col_mask;
       wr_row[i] = wr_cand[i].row && wr_free && !(wr_cand[i].activate && act_mask);
     end
   end
 
-  // Queue work waits for requests that go first. A stopped channel answers its reads instead.
+  // Queue work waits for requests that go first. A stopped channel answers its reads instead,
+  // oldest first within a port and ID. An older read of the same port and ID is missing from
+  // the drop set only while masked (a row command or its own drop picked in the last two
+  // clocks), so a drop waits for a masked older read of its port and ID.
   assign maint_forced = maint_valid && (maint_req.force_issue || maint_late);
   assign queue_ok = !hold && !cke_low && !seq_valid && !maint_forced;
   assign work_ok = queue_ok && !stopped;
   assign eff_write = dir_write && !stopped;
   assign col_set = !work_ok ? '0 : eff_write ? wr_col : rd_col;
-  assign row_set = work_ok ? (eff_write ? wr_row : rd_row) : (queue_ok ? rd_drop_ok : '0);
+  assign row_set = work_ok ? (eff_write ? wr_row : rd_row) : (queue_ok ? rd_drop_first : '0);
   assign force_set = (work_ok && force_active && (force_write == dir_write)) ?
       ((eff_write ? force_wr : force_rd) & (col_set | row_set)) : '0;
   assign older = eff_write ? wr_older : rd_older;
