@@ -7,11 +7,31 @@ set core_period 1875
 create_clock -name aclk -period $aclk_period [get_ports aclk]
 create_clock -name core_clk -period $core_period [get_ports core_clk]
 
-# The clocks are unrelated. Every path between them runs through the crossing wrappers, whose
-# first synchronizer flip-flops (sync_meta_q in lnd_cdc_sync, lnd_cdc_fifo and
-# lnd_cdc_handshake) take the asynchronous input, and whose FIFO and handshake data are read
-# only after their synchronized pointer or toggle says they are stable.
-set_clock_groups -asynchronous -group [get_clocks aclk] -group [get_clocks core_clk]
+# Crossings
+# The clocks are unrelated. Every path between them runs through the crossing wrappers: into
+# the first synchronizer flip-flop (sync_meta_q of lnd_cdc_sync) of a Gray pointer, toggle or
+# flag, or from FIFO storage or handshake data that the reader takes only after its
+# synchronized pointer or toggle, two clocks of its own or more after the write, says it is
+# stable. That holds while each such path is shorter than the faster clock's period, so every
+# path between the clocks gets that as its maximum delay, without the clock latencies. Clock
+# groups are not used, because they would cut these limits. Hold between the clocks has no
+# meaning and is not checked.
+set crossing_max_delay [expr {min($aclk_period, $core_period)}]
+set_max_delay $crossing_max_delay -ignore_clock_latency \
+  -from [get_clocks aclk] -to [get_clocks core_clk]
+set_max_delay $crossing_max_delay -ignore_clock_latency \
+  -from [get_clocks core_clk] -to [get_clocks aclk]
+set_false_path -hold -from [get_clocks aclk] -to [get_clocks core_clk]
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks aclk]
+
+# The bits of a Gray pointer must reach their first flip-flops within one period of each
+# other, or the reader can take a pointer that was never written. Half the faster period on
+# each bit keeps them that close and leaves the other half to the skew of the clocks that
+# launch and take them. The pointers' synchronizers are the instances u_wr_gray_sync and
+# u_rd_gray_sync of lnd_cdc_fifo.
+set gray_max_delay [expr {$crossing_max_delay / 2}]
+set_max_delay $gray_max_delay -ignore_clock_latency \
+  -to [get_cells -hierarchical *_gray_sync*sync_meta_q*]
 
 # Port budgets, as in the cache: every partner registers its side and leaves a fifth of the
 # period to its clock-to-output or setup and the wires. The DFI partner is the PHY, which
