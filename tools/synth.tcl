@@ -91,6 +91,19 @@ foreach clock_name {clk aclk core_clk} {
   report_checks -path_count 200 -format end -to $clock_regs > $out_dir/setup_ends_$clock_name.rpt
 }
 
+# Paths between two clocks, each way, and into the Gray pointers' first synchronizer flops
+if {[llength [get_clocks -quiet aclk]] && [llength [get_clocks -quiet core_clk]]} {
+  foreach {from to} {aclk core_clk core_clk aclk} {
+    set report $out_dir/crossing_${from}_to_${to}.rpt
+    report_checks -path_count 1 -from [get_clocks $from] -to [get_clocks $to] > $report
+    report_checks -path_count 200 -format end -from [get_clocks $from] -to [get_clocks $to] \
+      >> $report
+  }
+  set gray_flops [get_cells -hierarchical -quiet *_gray_sync*sync_meta_q*]
+  puts "synth: [llength $gray_flops] Gray pointer synchronizer flops"
+  report_checks -path_count 1000 -format end -to $gray_flops > $out_dir/crossing_gray.rpt
+}
+
 report_results
 report_checks -path_count 1
 puts "synth: done"
