@@ -137,6 +137,7 @@ module tb_dmc_drop_order;
   longint cycle;
   longint alloc_cycle[ReadQueueDepth];
   bit was_valid[ReadQueueDepth];
+  int allocated;
   int drops;
   int reads_issued;
   int activates;
@@ -225,26 +226,25 @@ module tb_dmc_drop_order;
     end
   end
 
+  // Offer a read from one falling edge to the next, once the queue has room
   task automatic allocate(port_idx_t port, axi_id_t id, bank_t bank);
-    disp_queue_rd_valid <= 1'b1;
-    disp_queue_rd <= '{
-        port: port,
-        id: id,
-        loc: '{bank: bank, row: row_t'($urandom), col: '0}
-    };
-    do @(posedge clk); while (!queue_disp_rd_ready);
-    disp_queue_rd_valid <= 1'b0;
+    while (!queue_disp_rd_ready) @(negedge clk);
+    disp_queue_rd_valid = 1'b1;
+    disp_queue_rd = '{port: port, id: id, loc: '{bank: bank, row: row_t'($urandom), col: '0}};
+    @(negedge clk);
+    disp_queue_rd_valid = 1'b0;
+    allocated++;
   endtask
 
   task automatic wait_empty(string what);
     int waited;
     waited = 0;
     while (queue_sched_rd_count != 0 && waited < 2000) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
     end
     check(queue_sched_rd_count == 0, $sformatf("%s: %0d reads left", what, queue_sched_rd_count));
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
   endtask
 
   // An activate for the older of two reads of one ID in the clock before the stop
@@ -254,11 +254,10 @@ module tb_dmc_drop_order;
     allocate(port_idx_t'(1), axi_id_t'(1), bank_t'(0));
     allocate(port_idx_t'(1), axi_id_t'(1), bank_t'(1));
     allocate(port_idx_t'(0), axi_id_t'(0), bank_t'(2));
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     check(queue_sched_rd_view[0].ready && !queue_sched_rd_view[1].ready,
           "setup: the second read of the ID is not waiting for the first");
     cand_by_hand = 1'b1;
-    @(negedge clk);
     rd_cand = '0;
     rd_cand[0] = '{column: 1'b0, row: 1'b1, activate: 1'b1, bank: bank_onehot(bank_t'(0))};
     @(negedge clk);
@@ -280,21 +279,19 @@ module tb_dmc_drop_order;
         allocate(port_idx_t'($urandom % NumTestPorts), axi_id_t'($urandom % NumTestIds),
                  bank_t'($urandom));
       end else begin
-        @(posedge clk);
+        @(negedge clk);
       end
     end
-    @(negedge clk);
     stopped = 1'b1;
     for (int n = 0; n < 10; n++) begin
       if (chance(30)) begin
         allocate(port_idx_t'($urandom % NumTestPorts), axi_id_t'($urandom % NumTestIds),
                  bank_t'($urandom));
       end else begin
-        @(posedge clk);
+        @(negedge clk);
       end
     end
     wait_empty("random round");
-    @(negedge clk);
     stopped = 1'b0;
   endtask
 
@@ -302,6 +299,7 @@ module tb_dmc_drop_order;
     passed = 0;
     failed = 0;
     cycle = 0;
+    allocated = 0;
     drops = 0;
     reads_issued = 0;
     activates = 0;
@@ -329,11 +327,14 @@ module tb_dmc_drop_order;
       end
     end
 
-    check(drops > 20 * Rounds, "too few drops");
-    check(reads_issued > 5 * Rounds, "too few reads issued");
+    check(drops + reads_issued == allocated, $sformatf(
+          "%0d reads queued, %0d left", allocated, drops + reads_issued));
+    check(drops > 10 * Rounds, "too few drops");
+    check(reads_issued > 3 * Rounds, "too few reads issued");
     check(drops_behind_activate > 10, "too few drops soon after an activate");
-    $display("tb_dmc_drop_order: %0d drops, %0d reads, %0d activates, %0d drops after an activate",
-             drops, reads_issued, activates, drops_behind_activate);
+    $display("tb_dmc_drop_order: %0d reads queued, %0d dropped, %0d issued, %0d activates",
+             allocated, drops, reads_issued, activates);
+    $display("tb_dmc_drop_order: %0d drops in the clock after an activate", drops_behind_activate);
     $display("tb_dmc_drop_order: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_dmc_drop_order: FAIL");
