@@ -389,10 +389,10 @@ this table needs no spacing beyond one command per DFI clock.
      - RD, WR, MWR of the same bank
    * - ``RP_PB``
      - PRE of a bank
-     - ACT or REF per bank of that bank
+     - ACT or REF per bank of that bank, and SRE, MRW and MPC
    * - ``RP_AB``
      - PRE all banks
-     - ACT, REF
+     - ACT, REF, SRE, MRW and MPC
    * - ``RAS``
      - ACT
      - PRE of the same bank, or PRE all banks

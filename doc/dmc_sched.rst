@@ -96,7 +96,8 @@ to the queue on ``sched_queue_bank_open`` and ``sched_queue_bank_row``, and
      - RD, WR, MASK WRITE of the bank
    * - ``RP_PB`` per bank
      - PRE of the bank
-     - ACT and REF per bank of the bank, and REF all banks
+     - ACT and REF per bank of the bank, and REF all banks, MRW, ZQCAL and
+       SRE
    * - ``RAS``, ``RC`` per bank
      - ACT
      - PRE and PRE all, ACT of the bank
@@ -108,7 +109,8 @@ to the queue on ``sched_queue_bank_open`` and ``sched_queue_bank_row``, and
      - MASK WRITE of the bank
    * - ``RFC_PB`` per bank
      - REF per bank
-     - ACT and REF per bank of the bank, and REF all banks
+     - ACT and REF per bank of the bank, and REF all banks, MRW, ZQCAL and
+       SRE
    * - ``RRD``
      - ACT, REF per bank
      - ACT
@@ -123,7 +125,7 @@ to the queue on ``sched_queue_bank_open`` and ``sched_queue_bank_row``, and
      - WR and MASK WRITE, and RD and MRR
    * - ``RP_AB``
      - PRE all
-     - ACT and both REF
+     - ACT, both REF, MRW, ZQCAL and SRE
    * - ``PBR2PBR``
      - REF per bank
      - REF per bank
@@ -163,9 +165,10 @@ The pick goes through these sources in order and takes the first that can go:
 5. The precharge of an idle bank, lowest bank first.
 
 A REF per bank needs its bank closed, and REF all banks, MRW and ZQCAL need
-every bank closed. The scheduler precharges what the request needs, acknowledges
-the request with its own command only, and keeps the banks it closed from being
-opened again until then. ``sched_maint_ref_done`` pulses with every REF, with
+every bank closed and past its precharge and refresh times. The scheduler
+precharges what the request needs, acknowledges the request with its own
+command only, and keeps the banks it closed from being opened again until
+then. ``sched_maint_ref_done`` pulses with every REF, with
 ``sched_maint_ref_all_bank`` for REF all banks.
 
 While ``seq_sched_hold`` is high no queue work and no idle close is picked.
@@ -341,9 +344,10 @@ four random sets (every field between 1 and a few times its usual value,
 without the relations of a real part), the longest wait against ``W`` at three
 sets, an urgent write below the low watermark under reads that are always
 ready, back-to-back row hits and activates, partial writes, a stopped channel,
-the sequencer's commands with hold and power-down, idle closes, and a port
-that keeps its return slots while the other ports and the writes go on. It
-prints these figures for information:
+the sequencer's commands with hold and power-down, MRW, ZQCAL and SRE straight
+after the precharge of open pages, idle closes, and a port that keeps its
+return slots while the other ports and the writes go on. It prints these
+figures for information:
 
 .. list-table::
    :header-rows: 1

@@ -58,8 +58,8 @@ module lnd_dmc_sched_req
       CmdPre: ok = pre_ready[bank];
       CmdRefAb: ok = all_closed && chan_ready.refab && (&refresh_ready);
       CmdRefPb: ok = !bank_open[bank] && refresh_ready[bank] && chan_ready.refpb;
-      CmdMrw, CmdZqStart, CmdSre: ok = all_closed;
-      CmdZqLatch: ok = all_closed && chan_ready.zqlatch;
+      CmdMrw, CmdZqStart, CmdSre: ok = all_closed && chan_ready.refab && (&refresh_ready);
+      CmdZqLatch: ok = all_closed && chan_ready.refab && (&refresh_ready) && chan_ready.zqlatch;
       CmdMrr: ok = chan_ready.mrr;
       CmdSrx: ok = chan_ready.srx;
       CmdPde: ok = chan_ready.pde;

@@ -94,10 +94,12 @@ module lnd_dmc_sched_chk
   always_comb begin
     automatic int bank = int'(sched_dfi_cmd.bank);
     automatic int other_act = Never;
+    automatic int last_pre = Never;
     automatic bit all_closed = 1'b1;
     automatic cmd_kind_t kind = sched_dfi_cmd.kind;
     for (int b = 0; b < NumBanks; b++) begin
       all_closed &= !open_q[b];
+      last_pre = (pre_at[b] > last_pre) ? pre_at[b] : last_pre;
       if (b != bank) begin
         other_act = (act_at[b] > other_act) ? act_at[b] : other_act;
         other_act = (refpb_at[b] > other_act) ? refpb_at[b] : other_act;
@@ -156,9 +158,13 @@ module lnd_dmc_sched_chk
         end
         CmdMrw, CmdZqStart, CmdSre: begin
           broken[RuleBankState] = !all_closed;
+          broken[RuleRpPb] = too_soon(last_pre, 16'(timing.rp_pb));
+          broken[RuleRpAb] = too_soon(preall_at, 16'(timing.rp_ab));
         end
         CmdZqLatch: begin
           broken[RuleBankState] = !all_closed;
+          broken[RuleRpPb] = too_soon(last_pre, 16'(timing.rp_pb));
+          broken[RuleRpAb] = too_soon(preall_at, 16'(timing.rp_ab));
           broken[RuleZqcal] = too_soon(zqstart_at, timing.zqcal);
         end
         CmdMrr: begin

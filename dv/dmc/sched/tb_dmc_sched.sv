@@ -463,9 +463,11 @@ module tb_dmc_sched;
   task automatic check_command();
     int b = int'(cmd.bank);
     int other_act = Never;
+    int last_pre = Never;
     bit all_idle = 1'b1;
     for (int i = 0; i < NumBanks; i++) begin
       all_idle &= !tb_open[i];
+      last_pre = max2(last_pre, t_pre[i]);
       if (i != b) other_act = max3(other_act, t_act[i], t_refpb[i]);
     end
     cmds_seen++;
@@ -549,6 +551,8 @@ module tb_dmc_sched;
       end
       CmdMrw: begin
         check(all_idle, "MRW with a bank open");
+        rule(last_pre, int'(timing.rp_pb), "RP_PB");
+        rule(t_preall, int'(timing.rp_ab), "RP_AB");
         t_mrw = cycle;
       end
       CmdMrr: begin
@@ -557,15 +561,21 @@ module tb_dmc_sched;
       end
       CmdZqStart: begin
         check(all_idle, "ZQCAL START with a bank open");
+        rule(last_pre, int'(timing.rp_pb), "RP_PB");
+        rule(t_preall, int'(timing.rp_ab), "RP_AB");
         t_zqstart = cycle;
       end
       CmdZqLatch: begin
         check(all_idle, "ZQCAL LATCH with a bank open");
+        rule(last_pre, int'(timing.rp_pb), "RP_PB");
+        rule(t_preall, int'(timing.rp_ab), "RP_AB");
         rule(t_zqstart, int'(timing.zqcal), "ZQCAL");
         t_zqlatch = cycle;
       end
       CmdSre: begin
         check(all_idle, "SRE with a bank open");
+        rule(last_pre, int'(timing.rp_pb), "RP_PB");
+        rule(t_preall, int'(timing.rp_ab), "RP_AB");
         t_sre = cycle;
       end
       CmdSrx: begin
@@ -1149,6 +1159,10 @@ module tb_dmc_sched;
     $display("tb_dmc_sched: sequencer requests, hold and power-down");
     sequencer_test();
 
+    // Commands that need every bank idle, right after the precharges
+    $display("tb_dmc_sched: MRW, ZQCAL and SRE wait for the precharge times");
+    precharge_wait_test();
+
     // Normal maintenance request waiting from reset
     $display("tb_dmc_sched: a normal maintenance request raised at reset waits behind queue work");
     waiting_maint_test();
@@ -1265,6 +1279,55 @@ module tb_dmc_sched;
     traffic_on = 1'b0;
     drain(20000);
     check(reads_issued + writes_issued > issued_before, "queue work did not resume");
+  endtask
+
+  // Sequencer and maintenance commands that need every bank idle, each straight after the
+  // precharge of open pages, at a set whose precharge times are long
+  task automatic precharge_wait_test();
+    timing_t slow_pre;
+    cmd_kind_t kinds[4] = '{CmdMrw, CmdZqStart, CmdZqLatch, CmdSre};
+    slow_pre = set_4266();
+    slow_pre.rp_ab = 8'd24;
+    slow_pre.rp_pb = 8'd20;
+    foreach (kinds[k]) begin
+      // From the sequencer, after PRE all banks
+      start(slow_pre, 0);
+      profile(100, 0, 0, 0, 8, 8, 32);
+      run_traffic(200);
+      traffic_on = 1'b0;
+      drain(20000);
+      @(posedge clk);
+      hold <= 1'b1;
+      repeat (4) @(posedge clk);
+      check(bank_open != '0, "no page open before the precharge");
+      seq_command(CmdPreAll, '0);
+      seq_command(kinds[k], '0);
+      if (kinds[k] == CmdSre) begin
+        seq_command(CmdPde, '0);
+        repeat (int'(slow_pre.sr)) @(posedge clk);
+        seq_command(CmdPdx, '0);
+        seq_command(CmdSrx, '0);
+      end
+      @(posedge clk);
+      hold <= 1'b0;
+
+      // From the maintenance unit, which closes the pages itself
+      if (kinds[k] != CmdSre) begin
+        int waited = 0;
+        int acks_before = maint_acks;
+        run_traffic(200);
+        traffic_on = 1'b0;
+        drain(20000);
+        check(bank_open != '0, "no page open before the maintenance request");
+        maint_req   <= '{kind: kinds[k], bank: '0, ma: 6'd13, op: '0, force_issue: 1'b1};
+        maint_valid <= 1'b1;
+        while (maint_acks == acks_before && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(maint_acks > acks_before, $sformatf("%s request not served", kinds[k].name()));
+      end
+    end
   endtask
 
   // A normal request counts as waited only after 256 clocks, also when it is raised before
