@@ -186,7 +186,10 @@ Requests
 
 The unit has one request at a time to the scheduler. It raises a request only
 in Normal, holds it with a stable payload until ``sched_maint_req_ack``, and
-raises the next one at the earliest two clocks after the acknowledge. When
+raises the next one at the earliest two clocks after the acknowledge. A job
+stays due until its command is acknowledged. A request still open when the
+state leaves Normal is withdrawn, which is safe because the scheduler is held
+in that clock, and the job is raised again once the state is Normal. When
 nothing is pending, it picks the first that applies:
 
 .. list-table::
@@ -216,10 +219,16 @@ nothing is pending, it picks the first that applies:
        no queued work, or the channel has no queued work and the debt is
        above -56
 
-A request that is not forced keeps its payload while it waits, so a refresh
-that falls due at +48 meanwhile waits behind it. The scheduler forces every
-maintenance request after a bounded wait, and with ``REFI`` of the usual size
-the debt then rises only a few eighths past +48.
+A request keeps its payload while it waits, except that a request still
+waiting when the debt reaches +48 has ``force_issue`` set from the next clock.
+It then goes ahead of all queue work, and so does the forced refresh raised
+after its acknowledge. In Normal the debt can therefore pass +48 only by the
+forced service of these two commands (each at most a precharge after ``RAS``,
+``RTP`` or ``WR_PRE``, then ``RP_AB`` and the spacing after the command
+before, about 0.5 µs), while the 16 eighths left to +64 last ``REFI / 2`` even
+at the fastest MR4 rate (about 1.95 µs), so the bound holds at every LPDDR4
+speed. The scheduler serves requests only while it is not held, and also
+forces a request that has waited 256 clocks.
 
 REF per bank walks the banks in order (0 to 7) and moves on at each
 acknowledge. With ``CONFIG.REFRESH_ALL_BANK`` every refresh is REF all banks.
@@ -268,7 +277,9 @@ bind the checkers into every instance.
        due
    * - Maintenance
      - Debt inside -64 to +64; requests held with a stable payload until
-       acknowledged, raised only in Normal
+       acknowledged, raised only in Normal; a waiting request forced from the
+       clock after the debt reaches +48 and withdrawn in the clock after the
+       state leaves Normal
    * - Maintenance
      - At the raise: refresh forced exactly at +48, no other request forced,
        refresh kind as ``CONFIG``, no pull-in at -56 or below, REF per bank in

@@ -92,6 +92,7 @@ module lnd_dmc_maint
   mnt_req_t req_q;
   job_t req_job_q;
   logic req_done;
+  logic withdraw;
 
   logic mr_done_q;
   mr_data_t mr_data_q;
@@ -192,7 +193,7 @@ module lnd_dmc_maint
       end
       if (tick64 && (zq_left_q <= 1)) begin
         zq_due_q <= 1'b1;
-      end else if (raise && (pick_job == JobZqStart)) begin
+      end else if (req_done && (req_job_q == JobZqStart)) begin
         zq_due_q <= 1'b0;
       end
     end
@@ -211,7 +212,7 @@ module lnd_dmc_maint
       end
       if (tick64 && (mr4_left_q <= 1)) begin
         mr4_due_q <= 1'b1;
-      end else if (raise && (pick_job == JobMr4)) begin
+      end else if (req_done && (req_job_q == JobMr4)) begin
         mr4_due_q <= 1'b0;
       end
     end
@@ -242,7 +243,7 @@ module lnd_dmc_maint
       end
       if (zq_wait_q && (zq_wait_left_q <= 1)) begin
         latch_due_q <= 1'b1;
-      end else if (raise && (pick_job == JobZqLatch)) begin
+      end else if (req_done && (req_job_q == JobZqLatch)) begin
         latch_due_q <= 1'b0;
       end
     end
@@ -261,7 +262,7 @@ module lnd_dmc_maint
       soft_write_q   <= regs_maint_mr_cmd.write;
       soft_ma_q      <= regs_maint_mr_cmd.ma;
       soft_op_q      <= regs_maint_mr_cmd.op;
-    end else if (raise && ((pick_job == JobSoftWrite) || (pick_job == JobSoftRead))) begin
+    end else if (req_done && ((req_job_q == JobSoftWrite) || (req_job_q == JobSoftRead))) begin
       soft_pending_q <= 1'b0;
     end
   end
@@ -314,20 +315,26 @@ module lnd_dmc_maint
     end
   end
 
-  // Request held until its acknowledge
+  // Request held until its acknowledge. A request still waiting when the refresh falls due is
+  // forced from then on, so that the refresh behind it is not held up by queue work. A request
+  // still waiting when the state leaves Normal is withdrawn, and its job stays due until Normal
+  // returns. The scheduler is held in that clock, so the request cannot be picked as it goes.
   assign req_done = req_valid_q && sched_maint_req_ack;
+  assign withdraw = req_valid_q && !sched_maint_req_ack && (seq_state != SeqNormal);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;
       req_q       <= '0;
       req_job_q   <= JobRefresh;
-    end else if (req_done) begin
+    end else if (req_done || withdraw) begin
       req_valid_q <= 1'b0;
     end else if (raise) begin
       req_valid_q <= 1'b1;
       req_q       <= pick_req;
       req_job_q   <= pick_job;
+    end else if (req_valid_q && ref_force) begin
+      req_q.force_issue <= 1'b1;
     end
   end
 

@@ -55,13 +55,24 @@ module lnd_dmc_maint_chk
   assert property (@(posedge clk) disable iff (!rst_n) debt >= -8'sd64 && debt <= 8'sd64)
   else $error("lnd_dmc_maint: refresh debt %0d outside -64..+64", debt);
 
-  // Requests held with a stable payload until acknowledged
+  // Requests held with a stable payload until acknowledged, except that a waiting request becomes
+  // forced once the debt reaches +48 and is withdrawn once the state leaves Normal
   assert property (@(posedge clk) disable iff (!rst_n)
-      maint_sched_req_valid && !sched_maint_req_ack |=>
+      maint_sched_req_valid && !sched_maint_req_ack && seq_state == SeqNormal |=>
       maint_sched_req_valid && $stable(
-      maint_sched_req
-  ))
+      {maint_sched_req.kind, maint_sched_req.bank, maint_sched_req.ma, maint_sched_req.op}
+  ) && (maint_sched_req.force_issue || !$past(
+      maint_sched_req.force_issue
+  )))
   else $error("lnd_dmc_maint: request dropped or changed before its acknowledge");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_sched_req_valid && !sched_maint_req_ack && seq_state == SeqNormal &&
+      debt >= 8'sd48 |=> maint_sched_req.force_issue)
+  else $error("lnd_dmc_maint: waiting request not forced at debt +48");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_sched_req_valid && !sched_maint_req_ack && seq_state != SeqNormal |=>
+      !maint_sched_req_valid)
+  else $error("lnd_dmc_maint: request kept outside Normal");
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_maint_req_ack |-> maint_sched_req_valid)
   else $error("lnd_dmc_maint: acknowledge without a request");
