@@ -475,6 +475,14 @@ intervals either way), through power-down, self-refresh and frequency
 switches. It does not rise in self-refresh, where the device refreshes
 itself.
 
+The refreshes, ZQ calibrations and MR4 reads that the debt and the intervals
+call for, and ``MR_CMD`` commands, are issued only in Normal. None is issued
+from the start or acceptance of an operation, or the sight of a PHY update
+request, until Normal resumes. One that falls due meanwhile waits, and the debt
+still stays in range, because power-down is entered only with no refresh due
+and left when one falls due, a switch pays the debt itself, and the debt does
+not rise in self-refresh.
+
 ``CONFIG.REFRESH_ALL_BANK`` chooses REF all banks. Otherwise the controller
 refreshes one bank at a time in bank order. A refresh waits while its bank
 has queued work and the debt is below +48, and is pulled in while the channel
@@ -623,8 +631,8 @@ left to send, and raises ``dfi_phyupd_ack`` of that channel. It holds
 acknowledge until the PHY drops the request, then resumes. It does this from
 every state. The acknowledge follows the request within ``RL + RDLAT_MAX + 8``
 DFI clocks of the active set plus the command in progress (at most
-``RFC_AB`` in Normal, at most ``FC`` during a switch). From the clock after a
-request is seen until the update ends, ``dfi_init_start`` stays low. A
+``RFC_AB`` in Normal, at most ``FC`` during a switch). From the clock in
+which a request is seen until the update ends, ``dfi_init_start`` stays low. A
 request that arrives while ``dfi_init_start`` is high and before the PHY has
 dropped ``dfi_init_complete`` makes the sequencer abandon the switch as above,
 and it then acknowledges the update. A request that arrives after the drop

@@ -171,7 +171,8 @@ command only, and keeps the banks it closed from being opened again until
 then. ``sched_maint_ref_done`` pulses with every REF, with
 ``sched_maint_ref_all_bank`` for REF all banks.
 
-While ``seq_sched_hold`` is high no queue work and no idle close is picked.
+While ``seq_sched_hold`` is high no queue work, no maintenance request and no
+idle close is picked.
 After a power-down entry and until its exit (CKE low) only sequencer requests
 are picked. CKE is taken as low after reset, so the sequencer's first request is
 the power-down exit that raises it.
@@ -335,19 +336,20 @@ command needs, the command and fields of every issue report, the write forms
 above, the order of reads of one port and ID, the return slots and the event
 pulses. The bound checker (``lnd_dmc_sched_chk``, bound by
 ``lnd_dmc_sched_bind``) checks the same timing rules from its own timestamps,
-one command per clock, acknowledges only with their command, credits that stay
-between zero and 10, and a forced entry held with its direction until its last
-command is reported.
+one command per clock, acknowledges only with their command, nothing but
+sequencer requests picked while held, credits that stay between zero and 10,
+and a forced entry held with its direction until its last command is
+reported.
 
 The run covers random traffic with maintenance at the 4266 set, a slow set and
 four random sets (every field between 1 and a few times its usual value,
 without the relations of a real part), the longest wait against ``W`` at three
 sets, an urgent write below the low watermark under reads that are always
 ready, back-to-back row hits and activates, partial writes, a stopped channel,
-the sequencer's commands with hold and power-down, MRW, ZQCAL and SRE straight
-after the precharge of open pages, idle closes, and a port that keeps its
-return slots while the other ports and the writes go on. It prints these
-figures for information:
+the sequencer's commands with hold and power-down, maintenance requests of
+every kind raised while held, MRW, ZQCAL and SRE straight after the precharge
+of open pages, idle closes, and a port that keeps its return slots while the
+other ports and the writes go on. It prints these figures for information:
 
 .. list-table::
    :header-rows: 1

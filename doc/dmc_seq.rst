@@ -38,11 +38,11 @@ table, issuing requests, timing waits and running the DFI handshakes.
      - Programs, end codes, step kinds, mode-register operands, wait lengths
        and the first step of each program
 
-Every output is a flop. The step table is read through the registered program
-counter, so a step costs one clock to enter. Timers count down, and every
-compare against a register field is either on a flop or feeds a flop, which
-keeps the unit within the ``core_clk`` budget of 1.875 ns at the ASAP7 slow
-corner.
+Every output except ``dfi_init_start`` is a flop. The step table is read
+through the registered program counter, so a step costs one clock to enter.
+Timers count down, and every compare against a register field is either on a
+flop or feeds a flop, which keeps the unit within the ``core_clk`` budget of
+1.875 ns at the ASAP7 slow corner.
 
 Ports
 -----
@@ -72,14 +72,15 @@ Ports
        scheduler's acknowledge, dropped in the clock after it
    * - ``seq_sched_hold``
      - out
-     - High whenever the state is not Normal, and while an accepted operation
-       waits to start
+     - High whenever the state is not Normal, while an accepted operation
+       waits to start, and from the clock after a PHY update request is seen
+       until the update ends
    * - ``sched_seq_banks_closed``
      - in
      - All banks precharged; a precharge-all step ends only when it is seen
    * - ``maint_sched_req_valid``
      - in
-     - An open maintenance request; a drain waits until none is open
+     - An open maintenance request, which keeps power-down off
    * - ``dfi_seq_idle``, ``dfi_stopped``, ``seq_dfi_recover``
      - in, in, out
      - DFI unit idle and stopped, and the recovery pulse
@@ -96,10 +97,7 @@ Ports
      - DFI control signals of both channels
 
 ``maint_sched_req_valid`` is an addition to the port set of the first plan.
-Schedulers keep serving maintenance requests while they are held, so a drain
-must see every open maintenance request served before it counts the bus as
-idle. Otherwise an MRR of an MR4 poll could issue after ``dfi_phyupd_ack`` or
-after SRE.
+Power-down idle time counts only while no maintenance request is open.
 
 Operation
 ---------
@@ -123,10 +121,17 @@ Drain
 
 Every program that needs a quiet bus begins with a drain. The schedulers are
 held, and after four clocks of hold (the scheduler's pick and issue stages and
-the DFI unit's output stage) the drain ends once both DFI units report idle and
-no maintenance request is open. While CKE is low, open maintenance requests are
-not waited for, because the schedulers issue nothing but sequencer requests
-then.
+the DFI unit's output stage) the drain ends once both DFI units report idle. A
+held scheduler picks only the sequencer's requests, so a maintenance request
+that is open when the hold rises is not waited for. The maintenance unit
+withdraws it when the state leaves Normal and raises it again when Normal
+returns, and one left open by a pending operation waits in Normal until the
+hold falls. Maintenance commands therefore never run in any step of a program,
+and the debt is kept in range by the programs themselves: power-down is entered
+with no refresh due and left when one falls due, a switch pays the debt before
+and after the clock change, self-refresh does not count it, and a controller
+update holds the schedulers for its drain and at most ``INIT_RESPONSE`` clocks
+of handshake.
 
 Programs
 ~~~~~~~~
@@ -220,12 +225,16 @@ A request that arrives while ``dfi_init_start`` is high and before both
 channels have dropped ``dfi_init_complete`` ends the handshake: a switch is
 abandoned and the update is acknowledged at the abandon path's first step, and
 an initialization raises ``dfi_init_start`` again once the update is over. A
-request that arrives after the drop lowers ``dfi_init_start`` in the next
+request that arrives after the drop lowers ``dfi_init_start`` in the same
 clock, the engine still waits for the rise, and the update is acknowledged
-after it.
+after it. ``dfi_init_start`` is the flop of the step engine gated by the
+requests, so that a start raised in the clock a request arrives never meets it
+at the PHY.
 
-The acknowledge comes about seven clocks plus the drain after the request,
-plus the command in progress.
+The schedulers are held from the clock after the request is seen, also when a
+program ends in that clock, so no queue work, maintenance or idle close is
+picked after it. The acknowledge comes about seven clocks plus the drain after
+the request, plus the command in progress.
 
 Controller update and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -311,28 +320,29 @@ channels are driven alike, that ``dfi_init_start`` is never high in a clock
 after ``dfi_phyupd_req`` was high or while ``dfi_phyupd_ack`` is, that only
 deselects are requested while ``dfi_init_start`` is high, that
 ``dfi_phyupd_ack`` answers a request, holds until it falls and is high only
-with both DFI units idle, the schedulers held and no request open, that
-requests hold their payload until acknowledged and drop after, that the last
-command before a switch's ``dfi_init_start`` is the MR13 that moves FSP-OP
-with VRCG high, that the active set changes only in the clock after
-``dfi_init_complete`` rises in Init or Switch, and that the schedulers are
-held outside Normal.
+with both DFI units idle, the schedulers held and no request open, that the
+schedulers are held from the clock after a PHY update request until the
+acknowledge falls, that requests hold their payload until acknowledged and drop
+after, that the last command before a switch's ``dfi_init_start`` is the MR13
+that moves FSP-OP with VRCG high, that the active set changes only in the clock
+after ``dfi_init_complete`` rises in Init or Switch, and that the schedulers
+are held outside Normal.
 
 The unit testbench (``dv/dmc/seq/tb_dmc_seq.sv``) drives the unit with
 scheduler stand-ins that acknowledge after a random delay and record every
 command, a traffic and DFI idle stand-in that obeys the hold one clock late, a
-maintenance stand-in, a debt stand-in and a PHY model that answers or ignores
-``dfi_init_start``, changes the clock period, raises update requests and
-answers controller updates. It compares the command stream of every
-initialization and of switches between every ordered pair of sets with lists
-written from the specification's steps, and checks the waits (``XSR``,
-``ZQCAL``, ``ZQLAT``, ``FC`` from the rise, ``FC`` on the abandon path, the
-``INIT_WAIT`` times), the debt at each refresh and at the MR13 writes, the
-abandon path, a PHY update at each step of a switch, refusals, power-down,
-self-refresh, controller updates, recovery, reinitialization, and a random
-run of operations and updates. Run it with ``dv/dmc/seq/tb_dmc_seq.f`` and top
-``tb_dmc_seq`` in the simulator, or in Verilator with ``--binary --timing
---assert``.
+maintenance stand-in that is served only while not held, a debt stand-in and a
+PHY model that answers or ignores ``dfi_init_start``, changes the clock period,
+raises update requests and answers controller updates. It compares the command
+stream of every initialization and of switches between every ordered pair of
+sets with lists written from the specification's steps, and checks the waits
+(``XSR``, ``ZQCAL``, ``ZQLAT``, ``FC`` from the rise, ``FC`` on the abandon
+path, the ``INIT_WAIT`` times), the debt at each refresh and at the MR13
+writes, the abandon path, a PHY update at each step of a switch, refusals,
+power-down, self-refresh, controller updates, recovery, reinitialization, and a
+random run of operations and updates. Run it with ``dv/dmc/seq/tb_dmc_seq.f``
+and top ``tb_dmc_seq`` in the simulator, or in Verilator with ``--binary
+--timing --assert``.
 
 The testbench measures each switch's overhead: the clocks from the request to
 ``switch_done`` less the drain, the clocks the schedulers took to acknowledge,

@@ -143,7 +143,7 @@ module lnd_dmc_sched_pick
   // Requests
   assign seq_go = seq_valid && seq_ok && quiet;
   assign maint_special = (maint_kind != CmdPre);
-  assign maint_go = maint_valid && maint_ok && !seq_valid && !cke_low &&
+  assign maint_go = maint_valid && maint_ok && !hold && !seq_valid && !cke_low &&
       (maint_special ? quiet : (!bank_mask[maint_req.bank] && !all_mask));
 
   // Idle close, lowest bank first

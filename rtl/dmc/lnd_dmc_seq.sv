@@ -111,7 +111,6 @@ module lnd_dmc_seq
   logic step_safe;
   logic step_finish_valid;
   seq_end_t step_finish_code;
-  logic step_cke_low;
   freq_set_t step_active_set;
   logic step_reset_n;
   logic step_init_start;
@@ -319,7 +318,8 @@ module lnd_dmc_seq
     end
   end
 
-  assign hold_d = (state_d != SeqNormal) || op_valid_d;
+  // Hold from the clock after an update request is seen, also when a program ends in that clock
+  assign hold_d = (state_d != SeqNormal) || op_valid_d || upd_open || pause_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,9 +335,8 @@ module lnd_dmc_seq
       end else if (hold_age_q != HoldSettle) begin
         hold_age_q <= hold_age_q + 1'b1;
       end
-      // Outstanding maintenance requests wait while CKE is low, so they do not count then
-      drained_q <= hold_q && hold_age_q == HoldSettle && (&dfi_seq_idle) &&
-          (step_cke_low || !(|maint_sched_req_valid));
+      // Maintenance requests wait while the schedulers are held, so an open one is not waited for
+      drained_q <= hold_q && hold_age_q == HoldSettle && (&dfi_seq_idle);
     end
   end
 
@@ -453,7 +452,6 @@ module lnd_dmc_seq
       .step_safe             (step_safe),
       .step_finish_valid     (step_finish_valid),
       .step_finish_code      (step_finish_code),
-      .step_cke_low          (step_cke_low),
       .step_active_set       (step_active_set),
       .seq_sched_req_valid   (seq_sched_req_valid),
       .seq_sched_req         (seq_sched_req),
@@ -477,7 +475,9 @@ module lnd_dmc_seq
   assign seq_regs_event = event_q;
   assign seq_sched_hold = {NumChannels{hold_q}};
   assign dfi_reset_n = {NumChannels{step_reset_n}};
-  assign dfi_init_start = {NumChannels{step_init_start}};
+  // Drop the start in the clock an update request arrives too, because a start raised in that
+  // clock would meet the request at the PHY
+  assign dfi_init_start = {NumChannels{step_init_start && !any_req}};
   assign dfi_phyupd_ack = ack_q;
   assign dfi_ctrlupd_req = step_ctrlupd_req;
 

@@ -20,7 +20,6 @@ module lnd_dmc_seq_step
     output logic                              step_safe,
     output logic                              step_finish_valid,
     output seq_end_t                          step_finish_code,
-    output logic                              step_cke_low,
     output freq_set_t                         step_active_set,
     // Scheduler requests
     output logic      [ NumChannels-1:0]      seq_sched_req_valid,
@@ -184,7 +183,6 @@ module lnd_dmc_seq_step
   logic [2:0] settle_q;
 
   // Device and PHY state
-  logic cke_low_q;
   logic fsp_q;
   freq_set_t active_set_q;
   logic reset_n_q;
@@ -221,8 +219,6 @@ module lnd_dmc_seq_step
   logic hs_fail;
   logic hs_commit;
   logic ctrl_raise;
-  logic cke_fall;
-  logic cke_rise;
   logic all_acked;
   logic all_dropped;
   logic all_risen;
@@ -348,8 +344,6 @@ module lnd_dmc_seq_step
     hs_fail = 1'b0;
     hs_commit = 1'b0;
     ctrl_raise = 1'b0;
-    cke_fall = 1'b0;
-    cke_rise = 1'b0;
     if (busy_q && !pause) begin
       case (step_q.kind)
         StepDrain: step_next = drained;
@@ -363,9 +357,7 @@ module lnd_dmc_seq_step
             end
           end else if (phase_q == PhaseWait) begin
             if (all_acked) begin
-              fc_load  = (mr_sel == Mr13OpNext);
-              cke_fall = (step_q.cmd == CmdPde);
-              cke_rise = (step_q.cmd == CmdPdx);
+              fc_load = (mr_sel == Mr13OpNext);
               if (step_q.cmd == CmdPreAll) begin
                 phase_en = 1'b1;
                 phase_d  = PhaseLast;
@@ -572,15 +564,6 @@ module lnd_dmc_seq_step
     end
   end
 
-  // CKE as the DFI units drive it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cke_low_q <= 1'b1;
-    end else if (cke_fall || cke_rise) begin
-      cke_low_q <= cke_fall;
-    end
-  end
-
   // RESET_n
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -659,7 +642,6 @@ module lnd_dmc_seq_step
                                  !(step_q.kind == StepHandshake && phase_q != PhaseStart));
   assign step_finish_valid = finish_valid_q;
   assign step_finish_code = finish_code_q;
-  assign step_cke_low = cke_low_q;
   assign step_active_set = active_set_q;
   assign step_reset_n = reset_n_q;
   assign step_init_start = init_start_q;

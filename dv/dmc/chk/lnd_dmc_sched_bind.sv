@@ -12,6 +12,7 @@ bind lnd_dmc_sched lnd_dmc_sched_chk u_lnd_dmc_sched_chk (
     .sched_maint_req_ack    (sched_maint_req_ack),
     .seq_sched_req_valid    (seq_sched_req_valid),
     .maint_sched_req_valid  (maint_sched_req_valid),
+    .seq_sched_hold         (seq_sched_hold),
     .disp_sched_slot_free   (disp_sched_slot_free),
     .credit                 (credit_q),
     .force_active           (force_active),

@@ -14,6 +14,7 @@ module lnd_dmc_sched_chk
     input logic                                                 sched_maint_req_ack,
     input logic                                                 seq_sched_req_valid,
     input logic                                                 maint_sched_req_valid,
+    input logic                                                 seq_sched_hold,
     input logic     [       NumPorts-1:0]                       disp_sched_slot_free,
     input logic     [       NumPorts-1:0][ReturnCountWidth-1:0] credit,
     input logic                                                 force_active,
@@ -326,6 +327,13 @@ module lnd_dmc_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) (sched_seq_req_ack || sched_maint_req_ack)
                    |-> sched_dfi_cmd_valid && !(sched_seq_req_ack && sched_maint_req_ack))
   else $error("lnd_dmc_sched: acknowledge without its own command");
+  // Only sequencer requests are picked while the sequencer holds the channel
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dfi_cmd_valid && !sched_seq_req_ack |-> !$past(
+      seq_sched_hold
+  ))
+  else $error("lnd_dmc_sched: command kind %0d picked while held", sched_dfi_cmd.kind);
+
   assert property (@(posedge clk) disable iff (!rst_n) sched_seq_req_ack |-> seq_sched_req_valid)
   else $error("lnd_dmc_sched: sequencer acknowledged without a request");
   assert property (@(posedge clk) disable iff (!rst_n) sched_maint_req_ack |-> maint_sched_req_valid)

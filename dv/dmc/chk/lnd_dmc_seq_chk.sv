@@ -119,6 +119,12 @@ module lnd_dmc_seq_chk
   ) && (seq_state == SeqSwitch || seq_state == SeqInit))
   else $error("lnd_dmc_seq: active set changed away from the clock change");
 
+  // Schedulers held from the clock after a PHY update request until its acknowledge falls
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      |dfi_phyupd_req
+  ) || (|dfi_phyupd_ack) |-> &seq_sched_hold)
+  else $error("lnd_dmc_seq: schedulers not held during a PHY update");
+
   // Schedulers held outside Normal
   assert property (@(posedge clk) disable iff (!rst_n) seq_state != SeqNormal |-> &seq_sched_hold)
   else $error("lnd_dmc_seq: schedulers not held in state %0d", seq_state);

@@ -809,8 +809,8 @@ module tb_dmc_sched;
       check(!seq_ack || (seq_valid && cmd.kind == seq_req.kind),
             "sequencer ack without its command");
       if (seq_ack) seq_acks++;
-      check(!(hold && cmd_valid && cmd.kind inside {CmdAct, CmdRd, CmdWr, CmdMwr}) || $past(hold, 2
-            ) == 1'b0, "queue work while held");
+      check(!(hold && cmd_valid && !seq_ack) || $past(hold, 2) == 1'b0,
+            "queue work, maintenance or idle close while held");
       for (int i = 0; i < Entries; i++) begin
         if (!wr_e[i].queued && wr_e[i].used && cycle >= wr_e[i].release_at) begin
           wr_e[i] = '0;
@@ -1159,6 +1159,10 @@ module tb_dmc_sched;
     $display("tb_dmc_sched: sequencer requests, hold and power-down");
     sequencer_test();
 
+    // Maintenance requests raised while held
+    $display("tb_dmc_sched: maintenance requests wait while the channel is held");
+    held_maint_test();
+
     // Commands that need every bank idle, right after the precharges
     $display("tb_dmc_sched: MRW, ZQCAL and SRE wait for the precharge times");
     precharge_wait_test();
@@ -1279,6 +1283,41 @@ module tb_dmc_sched;
     traffic_on = 1'b0;
     drain(20000);
     check(reads_issued + writes_issued > issued_before, "queue work did not resume");
+  endtask
+
+  // One maintenance request of each kind, forced or not, raised while the channel is held with
+  // pages open. Nothing but sequencer commands may go until the hold falls.
+  task automatic held_maint_test();
+    cmd_kind_t kinds[7] = '{CmdRefPb, CmdRefAb, CmdMrr, CmdMrw, CmdZqStart, CmdZqLatch, CmdRefPb};
+    foreach (kinds[k]) begin
+      int acks_before;
+      int waited;
+      start(set_4266(), 0);
+      profile(60, 20, 0, 0, 8, 8, 32);
+      run_traffic(300);
+      @(posedge clk);
+      hold <= 1'b1;
+      repeat (2) @(posedge clk);
+      acks_before = maint_acks;
+      maint_req   <= '{kind: kinds[k], bank: 3'(k), ma: 6'd4, op: '0, force_issue: k[0]};
+      maint_valid <= 1'b1;
+      repeat (300) @(posedge clk);
+      check(maint_acks == acks_before, $sformatf("%s request served while held", kinds[k].name()));
+      seq_command(CmdMrr, '0);
+      check(maint_acks == acks_before, $sformatf(
+            "%s request served with a sequencer command while held", kinds[k].name()));
+      @(posedge clk);
+      hold <= 1'b0;
+      waited = 0;
+      while (maint_acks == acks_before && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(maint_acks > acks_before, $sformatf(
+            "%s request not served after the hold fell", kinds[k].name()));
+      traffic_on = 1'b0;
+      drain(20000);
+    end
   endtask
 
   // Sequencer and maintenance commands that need every bank idle, each straight after the

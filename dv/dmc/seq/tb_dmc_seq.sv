@@ -319,9 +319,9 @@ module tb_dmc_seq;
           end
         end
 
-        // Maintenance requests while CKE is high, and only raised in Normal
+        // Maintenance requests served only while not held, and only raised in Normal
         if (maint_valid[chan]) begin
-          if (!req_valid[chan] && cke_high[chan]) begin
+          if (!req_valid[chan] && cke_high[chan] && !hold[chan]) begin
             if (maint_wait[chan] == 0) begin
               maint_valid[chan] <= 1'b0;
               if (!maint_raise_mrr[chan]) debt[chan] -= 1;
@@ -737,7 +737,7 @@ module tb_dmc_seq;
     start = cycle;
     while (count_switch_done == dones && count_phy_fail == fails && cycle - start < WaitLimit) begin
       @(posedge clk);
-      if (drained == NeverAt && dfi_idle == '1 && maint_valid == '0 && hold[0]) drained = cycle;
+      if (drained == NeverAt && dfi_idle == '1 && hold[0]) drained = cycle;
     end
     done = cycle;
     wait_state(SeqNormal, what);
