@@ -392,10 +392,10 @@ this table needs no spacing beyond one command per DFI clock.
      - RD, WR, MWR of the same bank
    * - ``RP_PB``
      - PRE of a bank
-     - ACT or REF per bank of that bank
+     - ACT or REF per bank of that bank, and SRE, MRW and MPC
    * - ``RP_AB``
      - PRE all banks
-     - ACT, REF
+     - ACT, REF, SRE, MRW and MPC
    * - ``RAS``
      - ACT
      - PRE of the same bank, or PRE all banks
@@ -479,6 +479,14 @@ intervals either way), through power-down, self-refresh and frequency
 switches. It does not rise in self-refresh, where the device refreshes
 itself. The eighth in progress when the active set or the MR4 rate changes, or
 when self-refresh starts, may be counted in either set's terms or dropped.
+
+The refreshes, ZQ calibrations and MR4 reads that the debt and the intervals
+call for, and ``MR_CMD`` commands, are issued only in Normal. None is issued
+from the start or acceptance of an operation, or the sight of a PHY update
+request, until Normal resumes. One that falls due meanwhile waits, and the debt
+still stays in range, because power-down is entered only with no refresh due
+and left when one falls due, a switch pays the debt itself, and the debt does
+not rise in self-refresh.
 
 ``CONFIG.REFRESH_ALL_BANK`` chooses REF all banks. Otherwise the controller
 refreshes one bank at a time in bank order. A refresh waits while its bank
@@ -633,8 +641,8 @@ left to send, and raises ``dfi_phyupd_ack`` of that channel. It holds
 acknowledge until the PHY drops the request, then resumes. It does this from
 every state. The acknowledge follows the request within ``RL + RDLAT_MAX + 8``
 DFI clocks of the active set plus the command in progress (at most
-``RFC_AB`` in Normal, at most ``FC`` during a switch). From the clock after a
-request is seen until the update ends, ``dfi_init_start`` stays low. A
+``RFC_AB`` in Normal, at most ``FC`` during a switch). From the clock in
+which a request is seen until the update ends, ``dfi_init_start`` stays low. A
 request that arrives while ``dfi_init_start`` is high and before the PHY has
 dropped ``dfi_init_complete`` makes the sequencer abandon the switch as above,
 and it then acknowledges the update. A request that arrives after the drop

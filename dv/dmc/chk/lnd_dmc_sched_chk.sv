@@ -14,6 +14,7 @@ module lnd_dmc_sched_chk
     input logic                                                 sched_maint_req_ack,
     input logic                                                 seq_sched_req_valid,
     input logic                                                 maint_sched_req_valid,
+    input logic                                                 seq_sched_hold,
     input logic     [       NumPorts-1:0]                       disp_sched_slot_free,
     input logic     [       NumPorts-1:0][ReturnCountWidth-1:0] credit,
     input logic                                                 force_active,
@@ -94,10 +95,12 @@ module lnd_dmc_sched_chk
   always_comb begin
     automatic int bank = int'(sched_dfi_cmd.bank);
     automatic int other_act = Never;
+    automatic int last_pre = Never;
     automatic bit all_closed = 1'b1;
     automatic cmd_kind_t kind = sched_dfi_cmd.kind;
     for (int b = 0; b < NumBanks; b++) begin
       all_closed &= !open_q[b];
+      last_pre = (pre_at[b] > last_pre) ? pre_at[b] : last_pre;
       if (b != bank) begin
         other_act = (act_at[b] > other_act) ? act_at[b] : other_act;
         other_act = (refpb_at[b] > other_act) ? refpb_at[b] : other_act;
@@ -156,9 +159,13 @@ module lnd_dmc_sched_chk
         end
         CmdMrw, CmdZqStart, CmdSre: begin
           broken[RuleBankState] = !all_closed;
+          broken[RuleRpPb] = too_soon(last_pre, 16'(timing.rp_pb));
+          broken[RuleRpAb] = too_soon(preall_at, 16'(timing.rp_ab));
         end
         CmdZqLatch: begin
           broken[RuleBankState] = !all_closed;
+          broken[RuleRpPb] = too_soon(last_pre, 16'(timing.rp_pb));
+          broken[RuleRpAb] = too_soon(preall_at, 16'(timing.rp_ab));
           broken[RuleZqcal] = too_soon(zqstart_at, timing.zqcal);
         end
         CmdMrr: begin
@@ -320,6 +327,13 @@ module lnd_dmc_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) (sched_seq_req_ack || sched_maint_req_ack)
                    |-> sched_dfi_cmd_valid && !(sched_seq_req_ack && sched_maint_req_ack))
   else $error("lnd_dmc_sched: acknowledge without its own command");
+  // Only sequencer requests are picked while the sequencer holds the channel
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dfi_cmd_valid && !sched_seq_req_ack |-> !$past(
+      seq_sched_hold
+  ))
+  else $error("lnd_dmc_sched: command kind %0d picked while held", sched_dfi_cmd.kind);
+
   assert property (@(posedge clk) disable iff (!rst_n) sched_seq_req_ack |-> seq_sched_req_valid)
   else $error("lnd_dmc_sched: sequencer acknowledged without a request");
   assert property (@(posedge clk) disable iff (!rst_n) sched_maint_req_ack |-> maint_sched_req_valid)
