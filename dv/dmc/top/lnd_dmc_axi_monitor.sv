@@ -63,6 +63,7 @@ module lnd_dmc_axi_monitor
   logic [8:0] window_base = 9'h001;
   bit row17 = 1'b0;
   bit slverr_ok = 1'b0;
+  longint slverr_before = -1;
   bit check_data = 1'b1;
 
   // Counts and figures
@@ -165,9 +166,12 @@ module lnd_dmc_axi_monitor
     return b;
   endfunction
 
-  function automatic bit resp_fits(logic [1:0] expected, logic [1:0] seen);
-    if (seen == expected) return 1;
-    return expected == RespOkay && seen == RespSlvErr && slverr_ok;
+  // SLVERR may stand for OKAY while slverr_ok is set, or for a burst whose address handshake came
+  // before the time slverr_before
+  function automatic bit resp_fits(burst_c b, logic [1:0] seen);
+    if (seen == b.expect_resp) return 1;
+    if (b.expect_resp != RespOkay || seen != RespSlvErr) return 0;
+    return slverr_ok || b.ar_time < slverr_before;
   endfunction
 
   // Read address
@@ -199,7 +203,7 @@ module lnd_dmc_axi_monitor
       fail($sformatf("RLAST %b on beat %0d of %0d, ID %h addr %h", rlast, beat, b.beats, rid, b.addr
            ));
     end
-    if (!resp_fits(b.expect_resp, rresp)) begin
+    if (!resp_fits(b, rresp)) begin
       fail($sformatf(
            "RRESP %0d where %0d is due, ID %h addr %h beat %0d",
            rresp,
@@ -288,7 +292,7 @@ module lnd_dmc_axi_monitor
     end
     b = b_q.pop_front();
     if (bid !== b.id) fail($sformatf("B of ID %h where ID %h is next in write order", bid, b.id));
-    if (!resp_fits(b.expect_resp, bresp)) begin
+    if (!resp_fits(b, bresp)) begin
       fail($sformatf("BRESP %0d where %0d is due, ID %h addr %h", bresp, b.expect_resp, bid, b.addr
            ));
     end

@@ -954,6 +954,7 @@ module tb_dmc;
   `include "tb_dmc_tests.svh"
   `include "tb_dmc_perf_tests.svh"
   `include "tb_dmc_switch_tests.svh"
+  `include "tb_dmc_reset_tests.svh"
 
   // Refresh debt of the device models and of the register, for tracing
   initial begin

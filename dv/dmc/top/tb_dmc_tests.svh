@@ -612,6 +612,10 @@ task automatic run_test(input string name);
     "mr_cmd": test_mr_cmd();
     "switch_dropped": test_switch_dropped();
     "ctrlupd": test_ctrlupd();
+    "reset_core_queued": test_reset_core_queued();
+    "reset_apb_early": test_reset_apb_early();
+    "reset_core_edges": test_reset_core_edges();
+    "reset_aclk_edges": test_reset_aclk_edges();
     default: begin
       failed++;
       $error("tb_dmc: unknown test %s", name);
