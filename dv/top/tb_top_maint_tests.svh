@@ -2076,6 +2076,154 @@ task automatic maint_perf_throughput(line_addr_t lines[$]);
   maint_expect_status(MaintIrqDone, MaintIrqErr, "flush under hit traffic");
 endtask
 
+// Target: other partitions' hit throughput during a flush of four dirty ways, on several draws
+// of the hit lines. Each draw has its own lines and its own random reads.
+
+localparam int MaintShareLines = 2048;
+localparam int MaintShareWindow = 3000;
+localparam int MaintShareOutstanding = 48;
+localparam int MaintShareTag = 400;
+
+// Uniform random single-beat reads of a list of lines from one port while the flag is set
+task automatic maint_read_stream(int port, line_addr_t lines[$]);
+  while (maint_running) begin
+    logic [AddrWidth-1:0] address;
+    address = maint_addr(lines[$urandom_range(lines.size()-1)]) +
+        ($urandom_range(1) ? 40'h20 : 40'h0);
+    void'(port_request(port, 1'b0, $urandom_range(255), address, 0, 5, BurstIncr, MaintOther,
+                       1'b0, '0, '0, 1'b0));
+    while (port_backlog[port] + port_reqs[port].size() > 8) @(posedge clk);
+  end
+  port_wait_idle(port);
+endtask
+
+// Lines per cycle over a window of a given length
+task automatic maint_share_rate(int cycles, output real rate);
+  longint lines_start;
+  longint cycle_start;
+  lines_start = lines_done();
+  cycle_start = cycle;
+  repeat (cycles) @(posedge clk);
+  rate = real'(lines_done() - lines_start) / real'(cycle - cycle_start);
+endtask
+
+// Rate from the command write to the status read that sees MAINT_DONE
+task automatic maint_share_flush(output real rate, output longint span);
+  logic [ApbDataWidth-1:0] status;
+  longint accept;
+  longint lines_start;
+  longint lines_end;
+  maint_start(maint_word(MaintFlush, 1'b0, MaintPart), accept);
+  lines_start = lines_done();
+  do begin
+    reg_read(RegIrqStatus, status);
+  end while (!status[2] && cycle - accept < 400000);
+  lines_end = lines_done();
+  span = u_apb.last_complete_cycle - accept;
+  rate = real'(lines_end - lines_start) / real'(span);
+  check(status[2] && !status[3], $sformatf("flush under reads done without error, IRQ_STATUS %h",
+                                          status));
+  reg_write(RegIrqStatus, status & (MaintIrqDone | MaintIrqErr | MaintIrqWbErr));
+endtask
+
+task automatic test_maint_hit_share();
+  part_masks_t masks;
+  line_addr_t dirty_set[$];
+  int dirty_parts[$];
+  bit dirty_writes[$];
+  int draws;
+  int below;
+  real lowest;
+  if (!$value$plusargs("draws=%d", draws)) draws = 4;
+  masks = '1;
+  masks[0] = 16'hFFF0;
+  masks[MaintPart] = 16'h000F;
+  masks[MaintOther] = 16'hFFF0;
+  masks[MaintEmpty] = '0;
+  maint_begin(masks);
+  masters_timing(0, 100, 0);
+
+  // Set the write response delay. Every read of the test hits, so the memory model's latency is
+  // spent only between the last write beat and B.
+  memory_latency(30, 30);
+  for (int p = 0; p < NumPorts; p++) begin
+    `LND_PORT(p, cfg_max_rd = MaintShareOutstanding)
+  end
+  for (int set = 0; set < SetsPerSlice; set++) begin
+    maint_add_lines(dirty_set, dirty_parts, dirty_writes, set, 300, MaintPart | MaintStash, 4, 4);
+  end
+  below  = 0;
+  lowest = 1.0;
+
+  for (int draw = 0; draw < draws; draw++) begin
+    line_addr_t hit_lines[$];
+    int hit_parts[$];
+    bit hit_writes[$];
+    int places[$];
+    int per_slice[NumSlices];
+    int unsigned reads_before;
+    real before_rate;
+    real flush_rate;
+    real after_rate;
+    real share;
+    longint span;
+
+    // Draw the hit lines, one in each of 2048 sets chosen at random
+    for (int place = 0; place < NumSlices * SetsPerSlice; place++) places.push_back(place);
+    places.shuffle();
+    per_slice = '{default: 0};
+    for (int index = 0; index < MaintShareLines; index++) begin
+      int slice;
+      int set;
+      slice = places[index] / SetsPerSlice;
+      set = places[index] % SetsPerSlice;
+      per_slice[slice]++;
+      hit_lines.push_back(line_of(line_address(slice, set, MaintShareTag + draw)));
+      hit_parts.push_back(MaintOther | MaintStash);
+      hit_writes.push_back(1'b1);
+    end
+
+    // Fill four dirty ways of every set, then the hit lines
+    maint_issue(dirty_set, dirty_parts, dirty_writes);
+    check(u_cache_probe.dirty_lines(MaintPart).size() == dirty_set.size(), $sformatf(
+          "draw %0d: all %0d lines of the flushed partition dirty", draw, dirty_set.size()));
+    maint_issue(hit_lines, hit_parts, hit_writes);
+    $display("perf: draw %0d: %0d hit lines, %0d %0d %0d %0d by slice", draw, hit_lines.size(),
+             per_slice[0], per_slice[1], per_slice[2], per_slice[3]);
+
+    // Measure before, during and after the flush
+    reads_before  = dram_ar_total;
+    maint_running = 1'b1;
+    fork
+      maint_read_stream(0, hit_lines);
+      maint_read_stream(1, hit_lines);
+      maint_read_stream(2, hit_lines);
+      maint_read_stream(3, hit_lines);
+      begin
+        repeat (300) @(posedge clk);
+        maint_share_rate(MaintShareWindow, before_rate);
+        maint_share_flush(flush_rate, span);
+        maint_share_rate(MaintShareWindow, after_rate);
+        maint_running = 1'b0;
+      end
+    join
+    share = flush_rate / ((before_rate + after_rate) / 2.0);
+    $display(
+        "perf: draw %0d: %0.3f lines per cycle before, %0.3f after, %0.3f during the %0d-cycle flush, share %0.3f (target 0.75)",
+        draw, before_rate, after_rate, flush_rate, span, share);
+    check(dram_ar_total == reads_before, $sformatf(
+          "draw %0d: every read hit, %0d DRAM reads", draw, dram_ar_total - reads_before));
+    check(u_cache_probe.owned_count(MaintPart) == 0, $sformatf(
+          "draw %0d: the flush left no line of the partition", draw));
+    check(share >= 0.75, $sformatf("draw %0d: hit share %0.3f during a flush, at least 0.75", draw,
+                                   share));
+    if (share < 0.75) below++;
+    if (share < lowest) lowest = share;
+  end
+  $display("perf: %0d draws, lowest share %0.3f, %0d below 0.75", draws, lowest, below);
+  progress("maint_hit_share: done");
+endtask
+
 // Test dispatch; found is set if the name is one of these tests
 task automatic run_maint_test(string name, output bit found);
   found = 1'b1;
@@ -2090,6 +2238,7 @@ task automatic run_maint_test(string name, output bit found);
     "maint_wb_error": test_maint_wb_error();
     "maint_reset": test_maint_reset();
     "maint_perf": test_maint_perf();
+    "maint_hit_share": test_maint_hit_share();
     default: found = 1'b0;
   endcase
 endtask
