@@ -2159,6 +2159,7 @@ task automatic test_maint_hit_share();
     line_addr_t hit_lines[$];
     int hit_parts[$];
     bit hit_writes[$];
+    line_addr_t found[$];
     int places[$];
     int per_slice[NumSlices];
     int unsigned reads_before;
@@ -2185,8 +2186,10 @@ task automatic test_maint_hit_share();
 
     // Fill four dirty ways of every set, then the hit lines
     maint_issue(dirty_set, dirty_parts, dirty_writes);
-    check(u_cache_probe.dirty_lines(MaintPart).size() == dirty_set.size(), $sformatf(
-          "draw %0d: all %0d lines of the flushed partition dirty", draw, dirty_set.size()));
+    found = u_cache_probe.dirty_lines(MaintPart);
+    check(found.size() == dirty_set.size(), $sformatf(
+          "draw %0d: all %0d lines of the flushed partition dirty, %0d are", draw, dirty_set.size(),
+          found.size()));
     maint_issue(hit_lines, hit_parts, hit_writes);
     $display("perf: draw %0d: %0d hit lines, %0d %0d %0d %0d by slice", draw, hit_lines.size(),
              per_slice[0], per_slice[1], per_slice[2], per_slice[3]);
@@ -2209,18 +2212,18 @@ task automatic test_maint_hit_share();
     join
     share = flush_rate / ((before_rate + after_rate) / 2.0);
     $display(
-        "perf: draw %0d: %0.3f lines per cycle before, %0.3f after, %0.3f during the %0d-cycle flush, share %0.3f (target 0.75)",
+        "perf: draw %0d: %0.3f lines per cycle before, %0.3f after, %0.3f during the %0d-cycle flush, share %0.4f (target 0.75)",
         draw, before_rate, after_rate, flush_rate, span, share);
     check(dram_ar_total == reads_before, $sformatf(
           "draw %0d: every read hit, %0d DRAM reads", draw, dram_ar_total - reads_before));
     check(u_cache_probe.owned_count(MaintPart) == 0, $sformatf(
           "draw %0d: the flush left no line of the partition", draw));
-    check(share >= 0.75, $sformatf("draw %0d: hit share %0.3f during a flush, at least 0.75", draw,
+    check(share >= 0.75, $sformatf("draw %0d: hit share %0.4f during a flush, at least 0.75", draw,
                                    share));
     if (share < 0.75) below++;
     if (share < lowest) lowest = share;
   end
-  $display("perf: %0d draws, lowest share %0.3f, %0d below 0.75", draws, lowest, below);
+  $display("perf: %0d draws, lowest share %0.4f, %0d below 0.75", draws, lowest, below);
   progress("maint_hit_share: done");
 endtask
 
