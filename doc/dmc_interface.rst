@@ -643,6 +643,11 @@ every state. The acknowledge follows the request within ``RL + RDLAT_MAX + 8``
 DFI clocks of the active set plus the command in progress (at most
 ``RFC_AB`` in Normal, at most ``FC`` during a switch). From the clock in
 which a request is seen until the update ends, ``dfi_init_start`` stays low. A
+request seen during a switch before ``dfi_init_start`` rises pauses it, and the
+switch continues at the step where it stopped when the update ends, unless the
+MR13 write of step 6 has already gone to either channel, in which case the
+switch is abandoned and the update acknowledged as for a request that arrives
+before the PHY drops ``dfi_init_complete``. A
 request that arrives while ``dfi_init_start`` is high and before the PHY has
 dropped ``dfi_init_complete`` makes the sequencer abandon the switch as above,
 and it then acknowledges the update. A request that arrives after the drop

@@ -38,7 +38,7 @@ table, issuing requests, timing waits and running the DFI handshakes.
      - Programs, end codes, step kinds, mode-register operands, wait lengths
        and the first step of each program
 
-Every output except ``dfi_init_start`` is a flop. The step table is read
+Every output except ``dfi_init_start`` and ``seq_sched_req_valid`` is a flop. The step table is read
 through the registered program counter, so a step costs one clock to enter.
 Timers count down, and every compare against a register field is either on a
 flop or feeds a flop, which keeps the unit within the ``core_clk`` budget of
@@ -69,7 +69,8 @@ Ports
    * - ``seq_sched_req_valid``, ``seq_sched_req``, ``sched_seq_req_ack``
      - out, out, in
      - Command request to each scheduler, held with its payload until that
-       scheduler's acknowledge, dropped in the clock after it
+       scheduler's acknowledge and dropped in the clock after it, or withdrawn
+       while a PHY update is open
    * - ``seq_sched_hold``
      - out
      - High whenever the state is not Normal, while an accepted operation
@@ -209,13 +210,29 @@ value after the handshake.
 PHY update
 ~~~~~~~~~~
 
-A PHY update request on either channel stops the step engine at its next safe
-point, which is any point with no scheduler request open, no handshake between
-the rise of ``dfi_init_start`` and the rise of ``dfi_init_complete``, and no
-controller update running. From there the sequencer drains and raises
-``dfi_phyupd_ack`` on each channel that requests, holds it until that request
-falls, and continues the program where it stopped once no request and no
-acknowledge is left. Timers keep running while the engine is paused.
+A PHY update request on either channel stops the step engine where it is. From
+the clock after the request is seen, no new request goes to the schedulers, and
+a request still waiting in a scheduler for its timing is withdrawn. A scheduler
+that picked the request in the clock the update was seen issues it and
+acknowledges it a clock later, and ``seq_sched_req_valid`` shows high with that
+acknowledge, which is why this output is not a flop. The engine pauses at the
+first point with no request showing, no handshake between the rise of
+``dfi_init_start`` and the rise of ``dfi_init_complete``, and no controller
+update running. From there the sequencer drains and raises ``dfi_phyupd_ack``
+on each channel that requests, holds it until that request falls, and
+continues the program where it stopped once no request and no acknowledge is
+left. A withdrawn request is raised again, with the same payload, to the
+channels that have not acknowledged it. Timers keep running while the engine is
+paused.
+
+A request seen during a switch after the MR13 write that moves FSP-OP has been
+acknowledged on either channel, and before ``dfi_init_start`` rises, abandons
+the switch, because the clock change could otherwise end more than tFC after
+that write. The engine pauses at the abandon path's first step, acknowledges
+the update and takes the path once the update ends. A channel whose FSP-OP
+write was withdrawn still receives the MR13 writes of the old set point, and
+the FC wait counts from the last FSP-OP write acknowledged. A request seen
+earlier in a switch only pauses it.
 
 The state becomes PhyUpdate only when the update starts in Normal. In every
 other state, Reset included, the state is kept, so that a switch, for example,
@@ -323,14 +340,16 @@ deselects are requested while ``dfi_init_start`` is high, that
 with both DFI units idle, the schedulers held and no request open, that the
 schedulers are held from the clock after a PHY update request until the
 acknowledge falls, that requests hold their payload until acknowledged and drop
-after, that the last command before a switch's ``dfi_init_start`` is the MR13
+after unless a PHY update request withdraws them, that from the clock after a
+PHY update request a request shows only with its acknowledge, that a withdrawn
+request comes back unchanged, that the last command before a switch's ``dfi_init_start`` is the MR13
 that moves FSP-OP with VRCG high, that the active set changes only in the clock
 after ``dfi_init_complete`` rises in Init or Switch, and that the schedulers
 are held outside Normal.
 
 The unit testbench (``dv/dmc/seq/tb_dmc_seq.sv``) drives the unit with
-scheduler stand-ins that acknowledge after a random delay and record every
-command, a traffic and DFI idle stand-in that obeys the hold one clock late, a
+scheduler stand-ins that pick a request after a random delay, acknowledge it in
+the next clock and record every command, a traffic and DFI idle stand-in that obeys the hold one clock late, a
 maintenance stand-in that is served only while not held, a debt stand-in and a
 PHY model that answers or ignores ``dfi_init_start``, changes the clock period,
 raises update requests and answers controller updates. It compares the command
@@ -338,7 +357,10 @@ stream of every initialization and of switches between every ordered pair of
 sets with lists written from the specification's steps, and checks the waits
 (``XSR``, ``ZQCAL``, ``ZQLAT``, ``FC`` from the rise, ``FC`` on the abandon
 path, the ``INIT_WAIT`` times), the debt at each refresh and at the MR13
-writes, the abandon path, a PHY update at each step of a switch, refusals,
+writes, the abandon path, a PHY update at each step of a switch and in the
+clock an FSP-OP write is acknowledged (the switch must be abandoned exactly when
+the update is seen after that write and before ``dfi_init_complete`` drops),
+refusals,
 power-down, self-refresh, controller updates, recovery, reinitialization, and a
 random run of operations and updates. Run it with ``dv/dmc/seq/tb_dmc_seq.f``
 and top ``tb_dmc_seq`` in the simulator, or in Verilator with ``--binary

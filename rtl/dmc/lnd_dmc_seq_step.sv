@@ -193,10 +193,14 @@ module lnd_dmc_seq_step
   logic [NumChannels-1:0] ctrl_seen_q;
   logic recover_q;
   logic [NumChannels-1:0] debt_pos_q;
+  logic fsp_ahead_q;
+  logic ahead_upd_q;
 
-  // Requests
+  // Requests, and the channels that still owe the command
   logic [NumChannels-1:0] req_valid_q;
+  logic [NumChannels-1:0] req_left_q;
   mnt_req_t req_q;
+  logic [NumChannels-1:0] req_valid;
 
   // Step decisions
   logic may_act;
@@ -223,6 +227,7 @@ module lnd_dmc_seq_step
   logic all_dropped;
   logic all_risen;
   logic any_req;
+  logic fsp_moved;
   pc_t next_pc;
   mr_sel_t mr_sel;
   wait_sel_t wait_sel;
@@ -232,13 +237,15 @@ module lnd_dmc_seq_step
 
   assign any_req = |dfi_phyupd_req;
   assign may_act = !pause && !upd_open;
-  assign all_acked = &(~req_valid_q | sched_seq_req_ack);
+  assign all_acked = &(~req_left_q | sched_seq_req_ack);
   assign all_dropped = &(dropped_q | ~dfi_init_complete);
   assign all_risen = &dfi_init_complete;
   assign mr_sel = mr_sel_t'(step_q.arg);
   assign wait_sel = wait_sel_t'(step_q.arg);
   assign mrs = regs_set_mrs[set_q];
   assign next_pc = pc_q + 1'b1;
+  assign fsp_moved = busy_q && step_q.kind == StepCmd && step_q.cmd == CmdMrw &&
+      mr_sel == Mr13OpNext && (req_left_q & sched_seq_req_ack) != '0;
 
   // Operand of the step's command
   always_comb begin
@@ -338,7 +345,6 @@ module lnd_dmc_seq_step
     req_raise = 1'b0;
     req_mask = '1;
     timer_load = 1'b0;
-    fc_load = 1'b0;
     settle_load = 1'b0;
     hs_raise = 1'b0;
     hs_fail = 1'b0;
@@ -357,7 +363,6 @@ module lnd_dmc_seq_step
             end
           end else if (phase_q == PhaseWait) begin
             if (all_acked) begin
-              fc_load = (mr_sel == Mr13OpNext);
               if (step_q.cmd == CmdPreAll) begin
                 phase_en = 1'b1;
                 phase_d  = PhaseLast;
@@ -403,7 +408,11 @@ module lnd_dmc_seq_step
 
         StepHandshake: begin
           if (phase_q == PhaseStart) begin
-            if (may_act) begin
+            // An update seen after FSP-OP moved abandons the switch, because the clock change
+            // could then end outside tFC of the MR13 write
+            if (prog_switch_q && ahead_upd_q) begin
+              step_jump = 1'b1;
+            end else if (may_act) begin
               hs_raise = 1'b1;
               timer_load = 1'b1;
               phase_en = 1'b1;
@@ -521,7 +530,9 @@ module lnd_dmc_seq_step
     end
   end
 
-  // FC time from the MR13 that moves FSP-OP
+  // FC time from the last channel's MR13 that moves FSP-OP
+  assign fc_load = fsp_moved;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fc_timer_q <= '0;
@@ -549,17 +560,43 @@ module lnd_dmc_seq_step
     end
   end
 
-  // Requests to both schedulers, held until each acknowledges
+  // Requests to both schedulers, held until each acknowledges. An update request withdraws
+  // them from the next clock, and they return with the same payload when the update ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= '0;
+      req_left_q <= '0;
       req_q <= '0;
     end else begin
       if (req_raise) begin
         req_valid_q <= req_mask;
+        req_left_q <= req_mask;
         req_q <= req_d;
       end else begin
-        req_valid_q <= req_valid_q & ~sched_seq_req_ack;
+        req_valid_q <= req_left_q & ~sched_seq_req_ack & {NumChannels{may_act}};
+        req_left_q  <= req_left_q & ~sched_seq_req_ack;
+      end
+    end
+  end
+
+  // A scheduler that picked the request in the clock it was withdrawn acknowledges it a clock
+  // later, so the request shows valid with that acknowledge
+  assign req_valid = req_valid_q | (req_left_q & sched_seq_req_ack);
+
+  // FSP-OP moved on a channel and the clock change not yet started, and an update seen then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsp_ahead_q <= 1'b0;
+      ahead_upd_q <= 1'b0;
+    end else if (launch_valid || hs_raise || step_jump) begin
+      fsp_ahead_q <= 1'b0;
+      ahead_upd_q <= 1'b0;
+    end else begin
+      if (fsp_moved) begin
+        fsp_ahead_q <= 1'b1;
+      end
+      if ((fsp_ahead_q || fsp_moved) && upd_open) begin
+        ahead_upd_q <= 1'b1;
       end
     end
   end
@@ -638,7 +675,7 @@ module lnd_dmc_seq_step
   end
 
   assign step_busy = busy_q;
-  assign step_safe = !busy_q || (req_valid_q == '0 && !init_start_q && ctrl_req_q == '0 &&
+  assign step_safe = !busy_q || (req_valid == '0 && !init_start_q && ctrl_req_q == '0 &&
                                  !(step_q.kind == StepHandshake && phase_q != PhaseStart));
   assign step_finish_valid = finish_valid_q;
   assign step_finish_code = finish_code_q;
@@ -648,7 +685,7 @@ module lnd_dmc_seq_step
   assign step_frequency = frequency_q;
   assign step_ctrlupd_req = ctrl_req_q;
   assign seq_dfi_recover = recover_q;
-  assign seq_sched_req_valid = req_valid_q;
+  assign seq_sched_req_valid = req_valid;
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_req
     assign seq_sched_req[chan] = req_q;

@@ -46,6 +46,26 @@ module lnd_dmc_seq_chk
     end
   end
 
+  // Requests withdrawn for a PHY update, and their payload
+  logic [NumChannels-1:0] withdrawn_q;
+  mnt_req_t [NumChannels-1:0] withdrawn_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      withdrawn_q <= '0;
+      withdrawn_req_q <= '0;
+    end else begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (seq_sched_req_valid[chan] && !sched_seq_req_ack[chan] && (|dfi_phyupd_req)) begin
+          withdrawn_q[chan] <= 1'b1;
+          withdrawn_req_q[chan] <= seq_sched_req[chan];
+        end else if (seq_sched_req_valid[chan]) begin
+          withdrawn_q[chan] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Both channels driven alike
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_init_start[0] == dfi_init_start[1] && dfi_frequency[0] == dfi_frequency[1] &&
@@ -87,14 +107,28 @@ module lnd_dmc_seq_chk
             !(|seq_sched_req_valid) && !(|dfi_ctrlupd_req))
     else $error("lnd_dmc_seq: dfi_phyupd_ack while the bus is busy on channel %0d", chan);
 
-    // Requests held with a stable payload until the acknowledge, dropped after it
+    // Requests held with a stable payload until the acknowledge, dropped after it, or withdrawn
+    // when a PHY update request is seen
     assert property (@(posedge clk) disable iff (!rst_n)
-        seq_sched_req_valid[chan] && !sched_seq_req_ack[chan] |=>
+        seq_sched_req_valid[chan] && !sched_seq_req_ack[chan] && !(|dfi_phyupd_req) |=>
             seq_sched_req_valid[chan] && $stable(
         seq_sched_req[chan]
     ))
     else
       $error("lnd_dmc_seq: request dropped or changed before its acknowledge on channel %0d", chan);
+
+    // From the clock after a PHY update request only the acknowledge of a request picked before
+    // it shows a request
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        |dfi_phyupd_req
+    ) || (|dfi_phyupd_ack) |-> !seq_sched_req_valid[chan] || sched_seq_req_ack[chan])
+    else $error("lnd_dmc_seq: command requested after a PHY update request on channel %0d", chan);
+
+    // A withdrawn request comes back unchanged
+    assert property (@(posedge clk) disable iff (!rst_n)
+        withdrawn_q[chan] && seq_sched_req_valid[chan] |-> seq_sched_req[chan] == withdrawn_req_q[
+        chan])
+    else $error("lnd_dmc_seq: withdrawn request came back changed on channel %0d", chan);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         seq_sched_req_valid[chan] && sched_seq_req_ack[chan] |=> !seq_sched_req_valid[chan])

@@ -258,9 +258,10 @@ module tb_dmc_seq;
   bit maint_on;
   bit maint_raise_mrr[NumChannels];
 
-  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_ack
-    assign req_ack[chan] = req_valid[chan] && wait_left[chan] == 0;
-  end
+  // A request is picked when its wait has passed and acknowledged in the next clock, as the
+  // scheduler's issue stage does
+  logic [NumChannels-1:0] picked;
+  assign req_ack = picked;
 
   function automatic bit debt_counts(seq_state_t state);
     return state == SeqNormal || state == SeqPowerDown || state == SeqSwitch ||
@@ -272,6 +273,7 @@ module tb_dmc_seq;
       for (int chan = 0; chan < NumChannels; chan++) begin
         wait_left[chan] = between(ack_min, ack_max);
         seen[chan] = 0;
+        picked[chan] <= 1'b0;
         cke_high[chan] = 0;
         maint_wait[chan] = 0;
         busy_left[chan] = 0;
@@ -285,13 +287,14 @@ module tb_dmc_seq;
       hold_age = hold[0] ? hold_age + 1 : 0;
       for (int chan = 0; chan < NumChannels; chan++) begin
         // Sequencer requests first
-        if (req_valid[chan]) begin
+        if (req_valid[chan] || req_ack[chan]) begin
           if (!seen[chan]) begin
             seen[chan] = 1;
             seen_at[chan] = cycle;
             seen_debt[chan] = debt[chan];
           end
           if (req_ack[chan]) begin
+            check(req_valid[chan], "acknowledge without a request");
             cmd_rec_t rec;
             rec.raise = seen_at[chan];
             rec.ack = cycle;
@@ -302,6 +305,7 @@ module tb_dmc_seq;
             rec.debt_ack = debt[chan];
             log_cmds[chan].push_back(rec);
             seen[chan] = 0;
+            picked[chan] <= 1'b0;
             wait_left[chan] <= between(ack_min, ack_max);
             check(!(dfi_phyupd_ack != '0), "command issued while dfi_phyupd_ack is high");
             check(!(dfi_init_start != '0), "command issued while dfi_init_start is high");
@@ -314,6 +318,8 @@ module tb_dmc_seq;
               CmdRefAb: debt[chan] -= 8;
               default: ;
             endcase
+          end else if (wait_left[chan] == 0) begin
+            picked[chan] <= 1'b1;
           end else begin
             wait_left[chan] <= wait_left[chan] - 1;
           end
@@ -670,6 +676,16 @@ module tb_dmc_seq;
     return Never;
   endfunction
 
+  // Position of the MR13 write with an operand, from an index
+  function automatic int find_mr13(int chan, int from, int value);
+    for (int pos = from; pos < log_cmds[chan].size(); pos++) begin
+      if (log_cmds[chan][pos].kind == CmdMrw && log_cmds[chan][pos].ma == 13 &&
+          log_cmds[chan][pos].op == value)
+        return pos;
+    end
+    return Never;
+  endfunction
+
   function automatic longint ack_of(int chan, int pos);
     return pos == Never ? NeverAt : log_cmds[chan][pos].ack;
   endfunction
@@ -677,11 +693,15 @@ module tb_dmc_seq;
   // Clocks with a request waiting for its acknowledge, and requests raised
   longint req_cycles;
   longint req_raises;
+  int withdrawals;
   logic [NumChannels-1:0] req_valid_prev;
 
   always @(posedge clk) begin
     if (req_valid != '0) req_cycles++;
     if ((req_valid & ~req_valid_prev) != '0) req_raises++;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if (rst_n && req_valid_prev[chan] && !req_valid[chan]) withdrawals++;
+    end
     req_valid_prev <= req_valid & ~req_ack;
   end
 
@@ -725,6 +745,7 @@ module tb_dmc_seq;
     int dones;
     int fails;
     bit expect_abandon_path;
+    longint moved_ack;
     exp_list_t list;
     source = active_model;
     for (int chan = 0; chan < NumChannels; chan++) from[chan] = log_cmds[chan].size();
@@ -750,13 +771,51 @@ module tb_dmc_seq;
       list = expect_switch(target, fsp_model);
     end
     if (from_pd) list.push_front(cmd(CmdPdx));
+
+    // On an abandon a channel whose FSP-OP write was withdrawn for the update never sends it,
+    // and the old set point is written FC after the last channel's FSP-OP write
+    moved_ack = NeverAt;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      int pos;
+      pos = find_mr13(chan, from[chan], mr13(1 - fsp_model, 1 - fsp_model, 1));
+      if (pos != Never && ack_of(chan, pos) > moved_ack) moved_ack = ack_of(chan, pos);
+    end
     for (int chan = 0; chan < NumChannels; chan++) begin
       int pos_wr;
       int pos_op;
       int pos_last;
       int pos_start;
       int pos_latch;
-      check_cmds(what, chan, from[chan], list);
+      exp_list_t chan_list;
+      chan_list = list;
+      if (expect_abandon_path && find_mr13(
+              chan, from[chan], mr13(1 - fsp_model, 1 - fsp_model, 1)
+          ) == Never) begin
+        for (int index = 0; index < chan_list.size(); index++) begin
+          if (chan_list[index].kind == CmdMrw && chan_list[index].ma == 13 &&
+              chan_list[index].op == mr13(
+                  1 - fsp_model, 1 - fsp_model, 1
+              )) begin
+            chan_list.delete(index);
+            break;
+          end
+        end
+      end
+      check_cmds(what, chan, from[chan], chan_list);
+      if (expect_abandon_path) begin
+        int pos_old;
+        int pos_low;
+        pos_old = find_mr13(chan, from[chan], mr13(fsp_model, fsp_model, 1));
+        pos_low = pos_old == Never ? Never :
+            find_mr13(chan, pos_old, mr13(fsp_model, fsp_model, 0));
+        check(moved_ack != NeverAt, {what, ": abandoned without an FSP-OP write"});
+        if (pos_old != Never && pos_low != Never && moved_ack != NeverAt) begin
+          check(ack_of(chan, pos_old) - moved_ack >= longint'(set_timing[source].fc), {
+                what, ": old FSP-OP before FC"});
+          check(ack_of(chan, pos_low) - ack_of(chan, pos_old) >= longint'(set_timing[source].fc), {
+                what, ": VRCG low before FC"});
+        end
+      end
       pos_wr   = find_cmd(chan, from[chan], CmdMrw, 13, 0);
       pos_op   = find_cmd(chan, from[chan], CmdMrw, 13, 1);
       pos_last = find_cmd(chan, from[chan], CmdMrw, 13, 2);
@@ -774,17 +833,7 @@ module tb_dmc_seq;
             "%s ch%0d: debt %0d left at MR13 FSP-WR", what, chan, log_cmds[chan][pos_wr].debt_raise
             ));
 
-      if (expect_abandon_path) begin
-        // Abandon: FC from the FSP-OP write, the old point, FC again, VRCG low
-        check(
-            log_cmds[chan][pos_last].ack - log_cmds[chan][pos_op].ack >=
-                  longint'(set_timing[source].fc),
-            {what, ": old FSP-OP before FC"});
-        check(
-            log_cmds[chan][pos_last+1].ack - log_cmds[chan][pos_last].ack >=
-                  longint'(set_timing[source].fc),
-            {what, ": VRCG low before FC"});
-      end else begin
+      if (!expect_abandon_path) begin
         check(log_cmds[chan][pos_last].debt_raise <= 1, $sformatf(
               "%s ch%0d: debt %0d after the clock change",
               what,
@@ -945,15 +994,35 @@ module tb_dmc_seq;
     debt[1] = value1;
   endtask
 
-  // PHY update raised at one point of a switch
+  // PHY update raised at one point of a switch, and whether it was seen after FSP-OP moved on a
+  // channel and before the PHY dropped dfi_init_complete
   int upd_point;
   int upd_chan;
+  int abandons_seen;
+  bit fsp_moved;
+  bit upd_ahead;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_state == SeqSwitch) begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (req_ack[chan] && req[chan].kind == CmdMrw && int'(req[chan].ma) == 13 &&
+            int'(req[chan].op) == mr13(
+                1 - fsp_model, 1 - fsp_model, 1
+            ))
+          fsp_moved = 1;
+      end
+      if (dfi_init_complete != '1) fsp_moved = 0;
+      if (fsp_moved && dfi_phyupd_req != '0) upd_ahead = 1;
+    end
+  end
 
   task automatic switch_with_update(input int target, input int point, input string what);
     int from0;
     int fails;
     from0 = log_cmds[0].size();
     fails = count_phy_fail;
+    fsp_moved = 0;
+    upd_ahead = 0;
     fork
       run_switch(target, 0, what);
       begin
@@ -966,6 +1035,14 @@ module tb_dmc_seq;
           // After dfi_init_start rises, before the PHY answers
           wait (dfi_init_start[0] === 1'b1);
           @(posedge clk);
+        end else if (point == 102) begin
+          // In the clock channel 0's FSP-OP write is acknowledged
+          do
+          @(posedge clk);
+          while (!(req_ack[0] && req[0].kind == CmdMrw && int'(req[0].ma) == 13 &&
+                   int'(req[0].op) == mr13(
+              1 - fsp_model, 1 - fsp_model, 1
+          )));
         end else if (point == 101) begin
           // During the FC wait after the clock change
           wait (dfi_init_start[0] === 1'b1);
@@ -978,11 +1055,13 @@ module tb_dmc_seq;
         phy_update(upd_chan, between(1, 12));
       end
     join
-    if (point == 100) begin
+    if (point == 100) check(upd_ahead, {what, ": update not seen during the handshake"});
+    if (upd_ahead) begin
       check(count_phy_fail != fails, {what, ": switch not abandoned"});
     end else begin
       check(count_phy_fail == fails, {what, ": switch abandoned"});
     end
+    if (upd_ahead) abandons_seen++;
   endtask
 
   // Stimulus
@@ -1120,7 +1199,8 @@ module tb_dmc_seq;
     $display("tb_dmc_seq: PHY update at every step of a switch");
     maint_on = 1;
     traffic_percent = 10;
-    for (int point = -6; point <= 14; point++) begin
+    abandons_seen = 0;
+    for (int point = -6; point <= 16; point++) begin
       int target;
       int use_point;
       target = (active_model + 1 + (point & 1)) % NumFreqSets;
@@ -1128,10 +1208,13 @@ module tb_dmc_seq;
       use_point = point;
       if (point == 13) use_point = 100;
       if (point == 14) use_point = 101;
+      if (point >= 15) use_point = 102;
       switch_with_update(target, use_point, $sformatf(
                          "switch with a PHY update at point %0d", use_point));
     end
     traffic_percent = 0;
+    check(abandons_seen >= 3, $sformatf(
+          "%0d switches met an update after FSP-OP moved, expected 3 or more", abandons_seen));
 
     // PHY update in Normal, with traffic
     $display("tb_dmc_seq: PHY updates in Normal");
@@ -1424,6 +1507,9 @@ module tb_dmc_seq;
     $display(
         "tb_dmc_seq: %0d PHY handshakes answered, %0d PHY updates (longest acknowledge %0d), %0d controller updates",
         hs_answers, upd_count, upd_wait_max, ctrlupd_count);
+    $display(
+        "tb_dmc_seq: %0d requests withdrawn for an update, %0d switches abandoned for an update seen after FSP-OP moved",
+        withdrawals, abandons_seen);
     $display("tb_dmc_seq: %0d queue commands, debt %0d to %0d", queue_cmds, debt_min_seen,
              debt_max_seen);
     $display("tb_dmc_seq: %0d passed, %0d failed", passed, failed);
