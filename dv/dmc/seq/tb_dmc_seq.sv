@@ -294,8 +294,8 @@ module tb_dmc_seq;
             seen_debt[chan] = debt[chan];
           end
           if (req_ack[chan]) begin
-            check(req_valid[chan], "acknowledge without a request");
             cmd_rec_t rec;
+            check(req_valid[chan], "acknowledge without a request");
             rec.raise = seen_at[chan];
             rec.ack = cycle;
             rec.kind = req[chan].kind;
@@ -1310,6 +1310,7 @@ module tb_dmc_seq;
     $display("tb_dmc_seq: power-down");
     begin
       int from0;
+      int from1;
       longint idle_from;
       debt_period = 100000;
       set_debt(-10, -10);
@@ -1341,8 +1342,9 @@ module tb_dmc_seq;
       wait_state(SeqNormal, "PD exit on refresh due");
       set_debt(-10, -10);
       from0 = log_cmds[0].size();
+      from1 = log_cmds[1].size();
       wait_state(SeqPowerDown, "PD entry before a switch");
-      wait (log_cmds[0].size() > from0);
+      wait (log_cmds[0].size() > from0 && log_cmds[1].size() > from1);
       wait_clocks(2);
       run_switch((active_model + 1) % NumFreqSets, 0, "switch from power-down", 1);
       wait_state(SeqPowerDown, "PD entry before SR entry");
