@@ -636,8 +636,10 @@ PHY and controller updates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When the PHY raises ``dfi_phyupd_req`` on either channel, the sequencer stops
-issuing on both channels, waits until no read data is due and no write data is
-left to send, and raises ``dfi_phyupd_ack`` of that channel. It holds
+issuing on both channels. Commands picked before the request is seen still go,
+at most two DFI clocks after it. Then nothing is issued until the update ends.
+The sequencer waits until no read data is due and no write data is left to
+send, and raises ``dfi_phyupd_ack`` of that channel. It holds
 acknowledge until the PHY drops the request, then resumes. It does this from
 every state. The acknowledge follows the request within ``RL + RDLAT_MAX + 8``
 DFI clocks of the active set plus the command in progress (at most
@@ -647,8 +649,7 @@ request seen during a switch before ``dfi_init_start`` rises pauses it, and the
 switch continues at the step where it stopped when the update ends, unless the
 MR13 write of step 6 has already gone to either channel, in which case the
 switch is abandoned and the update acknowledged as for a request that arrives
-before the PHY drops ``dfi_init_complete``. A
-request that arrives while ``dfi_init_start`` is high and before the PHY has
+before the PHY drops ``dfi_init_complete``. A request that arrives while ``dfi_init_start`` is high and before the PHY has
 dropped ``dfi_init_complete`` makes the sequencer abandon the switch as above,
 and it then acknowledges the update. A request that arrives after the drop
 also lowers ``dfi_init_start``; the sequencer waits for the rise of
