@@ -4,42 +4,76 @@
 set clock_period 2604
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Link times
+# Each link to the crossbar or the partition control has the time after the clock edge by which
+# its driver settles it, the same as in the layout's constraints (syn/pnr/constraint.sdc), which
+# give the split of the block's synthesis for each. An output must settle by its time (output -max
+# is the period less the time), and an input arrives at it (input -max), so the port and its
+# partner share one period on each link. The request link leaves the port's link register by
+# 450 ps, and the crossbar's ready, which depends on it, arrives at 930 ps. The enable comes
+# through the block's AND of the slices' reset clear.
+array set link_time {
+  port_xbar_req_valid   450
+  port_xbar_req_slice   450
+  port_xbar_req_flit    450
+  xbar_port_req_ready   930
+  xbar_port_rsp_valid   600
+  xbar_port_rsp_beat    600
+  xbar_port_wack_valid 1335
+  xbar_port_wack       1335
+  ctrl_port_enable      845
+  ctrl_port_masks      1045
+}
+
+# AXI4 slave ports
+# The AXI4 partner registers its side of each channel, which leaves it a fifth of the period for
+# its clock-to-output or setup and the wires, as in the block's constraints.
+set block_port_delay [expr {0.2 * $clock_period}]
+
 # Port budgets
-# The AXI4 partner is taken to register its side of each channel, as for the block. The crossbar
-# drives the response and write-ack links from its registers, and the ready from its counters and
-# the write bit and halves of the flit in the port's own link register. It takes the request link
-# into its link register, and the partition control drives the masks and the enable from
-# registers. The same fifth of the period covers the wires and that logic on either side (input
-# and output -max). A partner flip-flop can launch as early as 30 ps after the edge at the fast
-# corner (input -min), and one that captures holds for 10 ps (output -min).
-set port_max_delay [expr {0.2 * $clock_period}]
+# Every input but the clock and the reset is timed. A partner flip-flop can launch as early as
+# 30 ps after the edge at the fast corner (input -min), and one that captures holds for 10 ps
+# (output -min).
 set input_min_delay 30
 set output_min_delay 10
 
-set data_inputs [get_ports {
-  ctrl_port_enable ctrl_port_masks
-  s_axi_awvalid s_axi_awid s_axi_awaddr s_axi_awlen s_axi_awsize s_axi_awburst s_axi_awlock
-  s_axi_awcache s_axi_awprot s_axi_awqos s_axi_awregion s_axi_awuser
-  s_axi_wvalid s_axi_wdata s_axi_wstrb s_axi_wlast
-  s_axi_bready
-  s_axi_arvalid s_axi_arid s_axi_araddr s_axi_arlen s_axi_arsize s_axi_arburst s_axi_arlock
-  s_axi_arcache s_axi_arprot s_axi_arqos s_axi_arregion s_axi_aruser
-  s_axi_rready
-  xbar_port_req_ready
-  xbar_port_rsp_valid xbar_port_rsp_beat
-  xbar_port_wack_valid xbar_port_wack
-}]
+set input_groups [dict create]
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {$name in {clk rst_n}} {
+    continue
+  }
+  set link [regsub {\[.*$} $name {}]
+  if {[info exists link_time($link)]} {
+    dict lappend input_groups $link_time($link) $port
+  } else {
+    dict lappend input_groups $block_port_delay $port
+  }
+}
+dict for {delay ports} $input_groups {
+  set_input_delay -max $delay -clock clk $ports
+  set_input_delay -min $input_min_delay -clock clk $ports
+}
 
-set_input_delay -max $port_max_delay -clock clk $data_inputs
-set_input_delay -min $input_min_delay -clock clk $data_inputs
-set_output_delay -max $port_max_delay -clock clk [all_outputs]
-set_output_delay -min $output_min_delay -clock clk [all_outputs]
+set output_groups [dict create]
+foreach port [all_outputs] {
+  set link [regsub {\[.*$} [get_full_name $port] {}]
+  if {[info exists link_time($link)]} {
+    dict lappend output_groups [expr {$clock_period - $link_time($link)}] $port
+  } else {
+    dict lappend output_groups $block_port_delay $port
+  }
+}
+dict for {delay ports} $output_groups {
+  set_output_delay -max $delay -clock clk $ports
+  set_output_delay -min $output_min_delay -clock clk $ports
+}
 
 # Reset
 # The reset comes from the block's reset synchronizer and is not buffered before placement, so
 # synthesis times data pins only. The layout times recovery and removal once the reset tree is
 # built.
-set_input_delay -max $port_max_delay -clock clk [get_ports rst_n]
+set_input_delay -max $block_port_delay -clock clk [get_ports rst_n]
 set_input_delay -min $input_min_delay -clock clk [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
 set_false_path -to [all_registers -async_pins]
