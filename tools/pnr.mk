@@ -19,13 +19,23 @@ GATE_NETLIST = $(PNR_BUILD)/gate/lnd_llc_netlist.v
 GATE_SEED ?= 1
 GATE_TOP_ARGS ?= +test=random +txns=40
 
-.PHONY: pnr-units pnr-gate-reset pnr-gate-random $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr-units pnr-links pnr-gate-reset pnr-gate-random $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
 # One unit: synthesis, layout, figures and equivalence proof
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	sh tools/pnr_unit.sh $* $(PNR_BUILD)/$* $(PNR_THREADS) $(PNR_PARAMS_$*)
+
+# Split of the worst paths over each link between units, in the whole block at full size with
+# the unit borders kept, from which the link times of the constraints are taken
+pnr-links:
+	@mkdir -p $(PNR_BUILD)/links
+	@echo "pnr links: whole block with the unit borders kept, log in $(PNR_BUILD)/links/synth.log"
+	gatesyn tools/link_split.tcl $(RTL_FILES) syn/$(TOP).sdc $(PNR_THREADS) SetsPerSlice=1024 \
+	  > $(PNR_BUILD)/links/synth.log 2>&1 || (tail -20 $(PNR_BUILD)/links/synth.log; exit 1)
+	@grep -E '^(cells|registers|area|worst slack|total negative slack) ' $(PNR_BUILD)/links/synth.log
+	python3 tools/link_split.py $(PNR_BUILD)/links/synth.log
 
 # Netlist of the whole block at the reduced size, renamed for its simulation wrapper
 $(GATE_NETLIST): $(shell cat $(RTL_FILES)) syn/$(TOP).sdc
