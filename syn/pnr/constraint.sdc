@@ -19,10 +19,10 @@ create_clock -name port_clk -period $clock_period
 # of its two link times in that unit.
 #
 # The times come from the worst paths over each link in the synthesis of the whole block at 1024
-# sets with the unit borders kept in place: the driver's arrival at the border, and the
-# receiver's delay from there to its flip-flop with setup. Each side keeps its own delay plus
-# half of the spare time, and the three sides of a round trip a third of it each. The figures of
-# synthesis (driver / receiver, ps) are given with each link.
+# sets with the unit borders kept in place (make pnr-links): the driver's arrival at the border,
+# and the receiver's delay from there to its flip-flop with setup. Each side keeps its own delay
+# plus half of the spare time, and the three parts of a round trip a third of it. The figures of
+# synthesis (driver / receiver, ps) follow the table.
 array set link_time {
   port_xbar_req_valid       450
   port_xbar_req_slice       450
@@ -67,9 +67,10 @@ array set link_time {
 # in the port. Crossbar ready 288 / port 1,355. Responses and write acks: crossbar 278 / port
 # 1,679, and 105 / 43.
 # Slice request link: crossbar 613 from a queue head / slice 1,130 through the S0 arbiter to the
-# issue grant / crossbar 465 into the issue pointer, the worst round trip. Commit 1,065 / 396,
-# rewind 1,090 / 844, response valid 490 / 1,516, response beat 894 / 198, write ack 521 / 150,
-# credit 114 / 916.
+# issue grant / crossbar 465 into the issue pointer, the worst round trip. Paths from the request
+# valid take up to 520 in the crossbar after the grant, within the 599 that the issue time
+# leaves. Commit 1,065 / 396, rewind 1,090 / 844, response valid 490 / 1,516, response beat 894 /
+# 198, write ack 521 / 150, credit 114 / 916.
 # Reset clear: slice 206 / 165 in the block's AND of the slices / port 1,284. The receivers
 # therefore take the link 165 ps later than the slice settles it.
 # Slice to partition control: write-back errors 142 / 1,291, hits 105 / 43, occupancy 142 /
