@@ -204,6 +204,9 @@ or the crossbar (``lnd_xbar``) instead. Each top has its own constraints
 (``syn/lnd_llc.sdc``, ``syn/lnd_slice.sdc``, ``syn/lnd_port.sdc``,
 ``syn/lnd_xbar.sdc``). They set ``clk`` at 2.604 ns and give every port a
 maximum and a minimum delay, with the reason for each budget in the file.
+Every link between two units has one time by which its driver settles it,
+taken from the split of its worst paths in synthesis of the whole block, so
+the budgets of the two sides of a link add up to one period.
 
 .. list-table::
    :header-rows: 1
@@ -212,12 +215,14 @@ maximum and a minimum delay, with the reason for each budget in the file.
      - Value
    * - Clock
      - ``clk``, 2,604 ps
-   * - Input and output maximum delay, block and port front end
+   * - Input and output maximum delay, ports of the block and the unit ports
+       that face its AXI4 and APB partners
      - 20% of the period
-   * - Input and output maximum delay, slice and crossbar
-     - 30% of the period, for the crossbar logic on the far side of the
-       slice's links and the slice's arbitration behind the crossbar's queue
-       heads
+   * - Input maximum delay, links between units
+     - The link's time after the clock edge, from 320 ps to 2,005 ps (listed
+       in ``syn/pnr/constraint.sdc``)
+   * - Output maximum delay, links between units
+     - The period less the link's time
    * - Input minimum delay
      - 30 ps
    * - Output minimum delay
