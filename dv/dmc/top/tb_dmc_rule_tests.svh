@@ -313,16 +313,16 @@ task automatic test_rule_timeout_en();
   check(model_errors() == 0, "dfi_rddata_en high for every RD sent, also after the time-out");
 endtask
 
-// Reads of one ID and writes of one port to a few lines, until feed_stop
+// Reads and writes of one port to a few lines, IDs 0 and 1, until feed_stop
 task automatic hot_feed(input int port, input logic [AddrWidth-1:0] hot[8]);
   while (!feed_stop) begin
     if (live_bursts(port) < 40) begin
       logic [AddrWidth-1:0] addr;
       addr = hot[$urandom_range(7)];
       if ($urandom_range(99) < 30) begin
-        void'(start_write(port, 6'($urandom_range(3)), addr, random_line(), '1));
+        void'(start_write(port, 6'($urandom_range(1)), addr, random_line(), '1));
       end else begin
-        void'(start_read(port, 6'h0, addr));
+        void'(start_read(port, 6'($urandom_range(1)), addr));
       end
     end else begin
       @(posedge aclk);
@@ -330,10 +330,136 @@ task automatic hot_feed(input int port, input logic [AddrWidth-1:0] hot[8]);
   end
 endtask
 
-// Hot lines of channel B, one read word dropped a round, then recovery
+// List the bursts a port still waits for
+function automatic void report_live(int port);
+  case (port)
+    0:
+    foreach (g_port[0].u_bfm.live[handle]) begin
+      note($sformatf(
+           "  port 0 %s ID %0d addr %h queued at %0d, address %s at %0d, %0d beats sent",
+           g_port[0].u_bfm.live[handle].write ? "write" : "read",
+           g_port[0].u_bfm.live[handle].id,
+           g_port[0].u_bfm.live[handle].addr,
+           g_port[0].u_bfm.live[handle].queued_cycle,
+           g_port[0].u_bfm.live[handle].addr_done ? "taken" : "not taken",
+           g_port[0].u_bfm.live[handle].addr_cycle,
+           g_port[0].u_bfm.live[handle].beats_sent
+           ));
+    end
+    1:
+    foreach (g_port[1].u_bfm.live[handle]) begin
+      note($sformatf(
+           "  port 1 %s ID %0d addr %h queued at %0d, address %s at %0d, %0d beats sent",
+           g_port[1].u_bfm.live[handle].write ? "write" : "read",
+           g_port[1].u_bfm.live[handle].id,
+           g_port[1].u_bfm.live[handle].addr,
+           g_port[1].u_bfm.live[handle].queued_cycle,
+           g_port[1].u_bfm.live[handle].addr_done ? "taken" : "not taken",
+           g_port[1].u_bfm.live[handle].addr_cycle,
+           g_port[1].u_bfm.live[handle].beats_sent
+           ));
+    end
+    2:
+    foreach (g_port[2].u_bfm.live[handle]) begin
+      note($sformatf(
+           "  port 2 %s ID %0d addr %h queued at %0d, address %s at %0d, %0d beats sent",
+           g_port[2].u_bfm.live[handle].write ? "write" : "read",
+           g_port[2].u_bfm.live[handle].id,
+           g_port[2].u_bfm.live[handle].addr,
+           g_port[2].u_bfm.live[handle].queued_cycle,
+           g_port[2].u_bfm.live[handle].addr_done ? "taken" : "not taken",
+           g_port[2].u_bfm.live[handle].addr_cycle,
+           g_port[2].u_bfm.live[handle].beats_sent
+           ));
+    end
+    default:
+    foreach (g_port[3].u_bfm.live[handle]) begin
+      note($sformatf(
+           "  port 3 %s ID %0d addr %h queued at %0d, address %s at %0d, %0d beats sent",
+           g_port[3].u_bfm.live[handle].write ? "write" : "read",
+           g_port[3].u_bfm.live[handle].id,
+           g_port[3].u_bfm.live[handle].addr,
+           g_port[3].u_bfm.live[handle].queued_cycle,
+           g_port[3].u_bfm.live[handle].addr_done ? "taken" : "not taken",
+           g_port[3].u_bfm.live[handle].addr_cycle,
+           g_port[3].u_bfm.live[handle].beats_sent
+           ));
+    end
+  endcase
+endfunction
+
+// Drain every port within a cycle limit, and list what is left when it runs out
+task automatic drain_report(input string what, input int limit, output bit idle);
+  drain(limit, idle);
+  check(idle, $sformatf("%s: every request answered within %0d aclk cycles", what, limit));
+  if (!idle) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      note($sformatf("  port %0d: %0d bursts live", port, live_bursts(port)));
+      report_live(port);
+    end
+  end
+endtask
+
+// Raise CTRL.RECOVER and wait until no channel reads stopped
+task automatic recover_channels(input string what);
+  logic [31:0] value;
+  reg_write(RegErrAddrLo, 32'h8000_0000);
+  reg_write(RegCtrl, 32'h8);
+  for (int waited = 0; waited < 100; waited++) begin
+    reg_read(RegStatus, value);
+    if (value[13:12] == 2'b00) break;
+    repeat (20) @(posedge aclk);
+  end
+  check(value[13:12] == 2'b00, $sformatf("RECOVER restarts the channels (%s)", what));
+endtask
+
+// Reads of channel B to banks 4 to 7, each with its own ID, until feed_stop
+task automatic carrier_reads(input int port, input int depth);
+  int n;
+  n = 0;
+  while (!feed_stop) begin
+    if (live_bursts(port) < depth) begin
+      void'(start_read(
+          port,
+          6'(8 + n % 32),
+          place_addr(
+              1, 4 + $urandom_range(3), 60 + $urandom_range(3), $urandom_range(31))
+      ));
+      n++;
+    end else begin
+      @(posedge aclk);
+    end
+  end
+endtask
+
+// Reads of one ID to every bank of channel B, and writes to the hot lines, until feed_stop
+task automatic same_id_feed(input int port, input int id, input logic [AddrWidth-1:0] hot[8],
+                            input int depth);
+  while (!feed_stop) begin
+    if (live_bursts(port) < depth) begin
+      if ($urandom_range(99) < 30) begin
+        void'(start_write(port, 6'(id), hot[$urandom_range(7)], random_line(), '1));
+      end else if ($urandom_range(1) == 0) begin
+        void'(start_read(port, 6'(id), hot[$urandom_range(7)]));
+      end else begin
+        void'(start_read(
+            port,
+            6'(id),
+            place_addr(
+                1, $urandom_range(7), 40 + $urandom_range(3), $urandom_range(31))
+        ));
+      end
+    end else begin
+      @(posedge aclk);
+    end
+  end
+endtask
+
+// Same-ID reads queued behind an older read of their ID in channel B when the PHY drops a word.
+// An older read that is about to issue when the channel stops is the one most often passed, so
+// the test runs many short rounds, each with its own stop and recovery.
 task automatic test_rule_drop_order();
   logic [AddrWidth-1:0] hot[8];
-  logic [31:0] value;
   int rounds;
   bit seen;
   power_on();
@@ -343,9 +469,52 @@ task automatic test_rule_drop_order();
   // The read enables after a time-out have their own test, so their check is waived here
   g_chan[1].u_dram.waive_missing_rddata_en = 1;
   for (int line = 0; line < 8; line++) hot[line] = place_addr(1, line % 4, 20 + line / 4, line);
-  if (!$value$plusargs("rounds=%d", rounds)) rounds = 24;
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 160;
   for (int round = 0; round < rounds; round++) begin
-    note($sformatf("drop order round %0d", round));
+    int id;
+    int fill;
+    int after;
+    id    = 1 + round % 3;
+    fill  = 100 + $urandom_range(150);
+    after = $urandom_range(100);
+    note($sformatf(
+         "drop order round %0d: reads of ID %0d, word dropped after %0d cycles", round, id, fill));
+    feed_stop = 0;
+    fork
+      same_id_feed(0, id, hot, 24);
+      same_id_feed(1, id, hot, 24);
+      same_id_feed(2, id, hot, 24);
+      carrier_reads(3, 16);
+      begin
+        repeat (fill) @(posedge aclk);
+        g_chan[1].u_dram.drop_words = 1;
+        wait_irq(IrqRdTimeout, 8000, seen);
+        check(seen, $sformatf("RD_TIMEOUT raised in round %0d", round));
+        repeat (after) @(posedge aclk);
+        feed_stop = 1;
+      end
+    join
+    recover_channels($sformatf("round %0d", round));
+    drain_check($sformatf("traffic of round %0d", round), 20000);
+  end
+  allow_slverr(0);
+endtask
+
+// Two read-data time-outs of channel B, recovered one after the other, under hot-line traffic
+task automatic test_rule_second_timeout();
+  logic [AddrWidth-1:0] hot[8];
+  logic [31:0] value;
+  int timeouts;
+  bit seen;
+  bit idle;
+  power_on();
+  init_dram();
+  allow_slverr(1);
+  g_chan[1].u_dram.waive_missing_rddata_en = 1;
+  for (int line = 0; line < 8; line++) hot[line] = place_addr(1, line % 4, 20 + line / 4, line);
+  if (!$value$plusargs("timeouts=%d", timeouts)) timeouts = 6;
+  for (int timeout = 0; timeout < timeouts; timeout++) begin
+    note($sformatf("time-out %0d of channel B", timeout + 1));
     feed_stop = 0;
     fork
       hot_feed(0, hot);
@@ -355,29 +524,47 @@ task automatic test_rule_drop_order();
       begin
         repeat (300 + $urandom_range(200)) @(posedge aclk);
         g_chan[1].u_dram.drop_words = 1;
-        repeat (3000) @(posedge aclk);
+        while (g_chan[1].u_dram.drop_words != 0) @(posedge aclk);
+        note("channel B dropped a read word");
+        repeat (1500) @(posedge aclk);
         feed_stop = 1;
       end
     join
     wait_irq(IrqRdTimeout, 4000, seen);
-    check(seen, $sformatf("RD_TIMEOUT raised in round %0d", round));
-    reg_write(RegErrAddrLo, 32'h8000_0000);
-    reg_write(RegCtrl, 32'h8);
-    for (int waited = 0; waited < 100; waited++) begin
-      reg_read(RegStatus, value);
-      if (value[13:12] == 2'b00) break;
-      repeat (20) @(posedge aclk);
+    check(seen, $sformatf("RD_TIMEOUT raised for time-out %0d", timeout + 1));
+    reg_read(RegStatus, value);
+    check(value[13:12] == 2'b10, $sformatf("STATUS.STOPPED %b names channel B", value[13:12]));
+
+    // Every request is answered while the channel is stopped, reads and new writes SLVERR
+    drain_report($sformatf("channel B stopped after time-out %0d", timeout + 1), 20000, idle);
+    recover_channels($sformatf("after time-out %0d", timeout + 1));
+    if (!idle) begin
+      drain_report($sformatf("recovery after time-out %0d", timeout + 1), 20000, idle);
+      if (!idle) return;
     end
-    check(value[13:12] == 2'b00, $sformatf("RECOVER restarts channel B in round %0d", round));
-    drain_check($sformatf("hot-line traffic of round %0d", round), 40000);
   end
+
+  // Traffic after the last recovery is answered OKAY
   allow_slverr(0);
+  feed_stop = 0;
+  fork
+    hot_feed(0, hot);
+    hot_feed(1, hot);
+    hot_feed(2, hot);
+    hot_feed(3, hot);
+    begin
+      repeat (2000) @(posedge aclk);
+      feed_stop = 1;
+    end
+  join
+  drain_report("traffic after the last recovery", 20000, idle);
 endtask
 
 // Tests of this file; returns 0 for a name it does not hold
 function automatic bit rule_test_known(string name);
   return name inside {"rule_precharge", "rule_sr_exit", "rule_switch_hold", "rule_phyupd",
-                      "rule_debt", "rule_debt_hot", "rule_timeout_en", "rule_drop_order"};
+                      "rule_debt", "rule_debt_hot", "rule_timeout_en", "rule_drop_order",
+                      "rule_second_timeout"};
 endfunction
 
 task automatic run_rule_test(input string name);
@@ -389,6 +576,7 @@ task automatic run_rule_test(input string name);
     "rule_debt": test_rule_debt();
     "rule_debt_hot": test_rule_debt_hot();
     "rule_timeout_en": test_rule_timeout_en();
-    default: test_rule_drop_order();
+    "rule_drop_order": test_rule_drop_order();
+    default: test_rule_second_timeout();
   endcase
 endtask
