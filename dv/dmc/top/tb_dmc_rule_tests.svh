@@ -413,91 +413,53 @@ task automatic recover_channels(input string what);
   check(value[13:12] == 2'b00, $sformatf("RECOVER restarts the channels (%s)", what));
 endtask
 
-// Reads of channel B to banks 4 to 7, each with its own ID, until feed_stop
-task automatic carrier_reads(input int port, input int depth);
-  int n;
-  n = 0;
-  while (!feed_stop) begin
-    if (live_bursts(port) < depth) begin
-      void'(start_read(
-          port,
-          6'(8 + n % 32),
-          place_addr(
-              1, 4 + $urandom_range(3), 60 + $urandom_range(3), $urandom_range(31))
-      ));
-      n++;
-    end else begin
-      @(posedge aclk);
-    end
+// Reads of one ID to closed rows of channel B, one bank after another. Each read becomes ready
+// when the one before it has issued, so the queue holds a chain of same-ID reads
+task automatic same_id_chain(input int port, input int id, input int first_row, input int count);
+  for (int n = 0; n < count; n++) begin
+    void'(start_read(port, 6'(id), place_addr(1, n % NumBanks, first_row + n, n)));
   end
 endtask
 
-// Reads of one ID to every bank of channel B, and writes to the hot lines, until feed_stop
-task automatic same_id_feed(input int port, input int id, input logic [AddrWidth-1:0] hot[8],
-                            input int depth);
-  while (!feed_stop) begin
-    if (live_bursts(port) < depth) begin
-      if ($urandom_range(99) < 30) begin
-        void'(start_write(port, 6'(id), hot[$urandom_range(7)], random_line(), '1));
-      end else if ($urandom_range(1) == 0) begin
-        void'(start_read(port, 6'(id), hot[$urandom_range(7)]));
-      end else begin
-        void'(start_read(
-            port,
-            6'(id),
-            place_addr(
-                1, $urandom_range(7), 40 + $urandom_range(3), $urandom_range(31))
-        ));
-      end
-    end else begin
-      @(posedge aclk);
-    end
-  end
-endtask
-
-// Same-ID reads queued behind an older read of their ID in channel B when the PHY drops a word.
-// An older read that is about to issue when the channel stops is the one most often passed, so
-// the test runs many short rounds, each with its own stop and recovery.
+// A word of a same-ID chain dropped on channel B, so the channel stops while the chain waits.
+// The older read that the drop passes is the one whose ACT goes out as the channel stops, so the
+// rounds sweep the dropped word over the chain, at the 1066 set, whose short RCD makes an ACT
+// come about every sixth DFI clock.
 task automatic test_rule_drop_order();
-  logic [AddrWidth-1:0] hot[8];
   int rounds;
   bit seen;
+  boot_set = 3;
   power_on();
   init_dram();
   allow_slverr(1);
 
   // The read enables after a time-out have their own test, so their check is waived here
   g_chan[1].u_dram.waive_missing_rddata_en = 1;
-  for (int line = 0; line < 8; line++) hot[line] = place_addr(1, line % 4, 20 + line / 4, line);
-  if (!$value$plusargs("rounds=%d", rounds)) rounds = 160;
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 64;
   for (int round = 0; round < rounds; round++) begin
+    int port;
     int id;
-    int fill;
-    int after;
-    id    = 1 + round % 3;
-    fill  = 100 + $urandom_range(150);
-    after = $urandom_range(100);
+    int skip;
+    port = round % NumPorts;
+    id   = 1 + round % 3;
+    skip = 4 + round % 13;
     note($sformatf(
-         "drop order round %0d: reads of ID %0d, word dropped after %0d cycles", round, id, fill));
-    feed_stop = 0;
-    fork
-      same_id_feed(0, id, hot, 24);
-      same_id_feed(1, id, hot, 24);
-      same_id_feed(2, id, hot, 24);
-      carrier_reads(3, 16);
-      begin
-        repeat (fill) @(posedge aclk);
-        g_chan[1].u_dram.drop_words = 1;
-        wait_irq(IrqRdTimeout, 8000, seen);
-        check(seen, $sformatf("RD_TIMEOUT raised in round %0d", round));
-        repeat (after) @(posedge aclk);
-        feed_stop = 1;
-      end
-    join
+         "drop order round %0d: 16 reads of port %0d, ID %0d, word %0d dropped",
+         round,
+         port,
+         id,
+         skip
+         ));
+    g_chan[1].u_dram.drop_skip  = skip;
+    g_chan[1].u_dram.drop_words = 1;
+    same_id_chain(port, id, 40 + 16 * (round % 4), 16);
+    wait_irq(IrqRdTimeout, 8000, seen);
+    check(seen, $sformatf("RD_TIMEOUT raised in round %0d", round));
     recover_channels($sformatf("round %0d", round));
-    drain_check($sformatf("traffic of round %0d", round), 20000);
+    drain_check($sformatf("same-ID reads of round %0d", round), 20000);
   end
   allow_slverr(0);
+  boot_set = 0;
 endtask
 
 // Two read-data time-outs of channel B, recovered one after the other, under hot-line traffic
