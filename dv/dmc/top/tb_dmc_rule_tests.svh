@@ -473,7 +473,11 @@ task automatic test_rule_second_timeout();
   init_dram();
   allow_slverr(1);
   g_chan[1].u_dram.waive_missing_rddata_en = 1;
-  for (int line = 0; line < 8; line++) hot[line] = place_addr(1, line % 4, 20 + line / 4, line);
+
+  // Seven hot lines on channel B and one on channel A, which keeps running
+  for (int line = 0; line < 8; line++) begin
+    hot[line] = place_addr(line < 7, line % 4, 20 + line / 4, line);
+  end
   if (!$value$plusargs("timeouts=%d", timeouts)) timeouts = 6;
   for (int timeout = 0; timeout < timeouts; timeout++) begin
     note($sformatf("time-out %0d of channel B", timeout + 1));
