@@ -462,7 +462,7 @@ task automatic test_rule_drop_order();
   boot_set = 0;
 endtask
 
-// Two read-data time-outs of channel B, recovered one after the other, under hot-line traffic
+// Read-data time-outs of channel B one after another, each recovered, under hot-line traffic
 task automatic test_rule_second_timeout();
   logic [AddrWidth-1:0] hot[8];
   logic [31:0] value;
