@@ -313,16 +313,16 @@ task automatic test_rule_timeout_en();
   check(model_errors() == 0, "dfi_rddata_en high for every RD sent, also after the time-out");
 endtask
 
-// Reads of one ID and writes of one port to a few lines, until feed_stop
+// Reads and writes of one port to a few lines, IDs 0 and 1, until feed_stop
 task automatic hot_feed(input int port, input logic [AddrWidth-1:0] hot[8]);
   while (!feed_stop) begin
     if (live_bursts(port) < 40) begin
       logic [AddrWidth-1:0] addr;
       addr = hot[$urandom_range(7)];
       if ($urandom_range(99) < 30) begin
-        void'(start_write(port, 6'($urandom_range(3)), addr, random_line(), '1));
+        void'(start_write(port, 6'($urandom_range(1)), addr, random_line(), '1));
       end else begin
-        void'(start_read(port, 6'h0, addr));
+        void'(start_read(port, 6'($urandom_range(1)), addr));
       end
     end else begin
       @(posedge aclk);
@@ -330,22 +330,157 @@ task automatic hot_feed(input int port, input logic [AddrWidth-1:0] hot[8]);
   end
 endtask
 
-// Hot lines of channel B, one read word dropped a round, then recovery
-task automatic test_rule_drop_order();
-  logic [AddrWidth-1:0] hot[8];
+// List the bursts a port still waits for
+function automatic void report_live(int port);
+  case (port)
+    0:
+    foreach (g_port[0].u_bfm.live[handle]) begin
+      note($sformatf(
+           "  port 0 %s ID %0d addr %h queued at %0d, address %s at %0d, %0d beats sent",
+           g_port[0].u_bfm.live[handle].write ? "write" : "read",
+           g_port[0].u_bfm.live[handle].id,
+           g_port[0].u_bfm.live[handle].addr,
+           g_port[0].u_bfm.live[handle].queued_cycle,
+           g_port[0].u_bfm.live[handle].addr_done ? "taken" : "not taken",
+           g_port[0].u_bfm.live[handle].addr_cycle,
+           g_port[0].u_bfm.live[handle].beats_sent
+           ));
+    end
+    1:
+    foreach (g_port[1].u_bfm.live[handle]) begin
+      note($sformatf(
+           "  port 1 %s ID %0d addr %h queued at %0d, address %s at %0d, %0d beats sent",
+           g_port[1].u_bfm.live[handle].write ? "write" : "read",
+           g_port[1].u_bfm.live[handle].id,
+           g_port[1].u_bfm.live[handle].addr,
+           g_port[1].u_bfm.live[handle].queued_cycle,
+           g_port[1].u_bfm.live[handle].addr_done ? "taken" : "not taken",
+           g_port[1].u_bfm.live[handle].addr_cycle,
+           g_port[1].u_bfm.live[handle].beats_sent
+           ));
+    end
+    2:
+    foreach (g_port[2].u_bfm.live[handle]) begin
+      note($sformatf(
+           "  port 2 %s ID %0d addr %h queued at %0d, address %s at %0d, %0d beats sent",
+           g_port[2].u_bfm.live[handle].write ? "write" : "read",
+           g_port[2].u_bfm.live[handle].id,
+           g_port[2].u_bfm.live[handle].addr,
+           g_port[2].u_bfm.live[handle].queued_cycle,
+           g_port[2].u_bfm.live[handle].addr_done ? "taken" : "not taken",
+           g_port[2].u_bfm.live[handle].addr_cycle,
+           g_port[2].u_bfm.live[handle].beats_sent
+           ));
+    end
+    default:
+    foreach (g_port[3].u_bfm.live[handle]) begin
+      note($sformatf(
+           "  port 3 %s ID %0d addr %h queued at %0d, address %s at %0d, %0d beats sent",
+           g_port[3].u_bfm.live[handle].write ? "write" : "read",
+           g_port[3].u_bfm.live[handle].id,
+           g_port[3].u_bfm.live[handle].addr,
+           g_port[3].u_bfm.live[handle].queued_cycle,
+           g_port[3].u_bfm.live[handle].addr_done ? "taken" : "not taken",
+           g_port[3].u_bfm.live[handle].addr_cycle,
+           g_port[3].u_bfm.live[handle].beats_sent
+           ));
+    end
+  endcase
+endfunction
+
+// Drain every port within a cycle limit, and list what is left when it runs out
+task automatic drain_report(input string what, input int limit, output bit idle);
+  drain(limit, idle);
+  check(idle, $sformatf("%s: every request answered within %0d aclk cycles", what, limit));
+  if (!idle) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      note($sformatf("  port %0d: %0d bursts live", port, live_bursts(port)));
+      report_live(port);
+    end
+  end
+endtask
+
+// Raise CTRL.RECOVER and wait until no channel reads stopped
+task automatic recover_channels(input string what);
   logic [31:0] value;
+  reg_write(RegErrAddrLo, 32'h8000_0000);
+  reg_write(RegCtrl, 32'h8);
+  for (int waited = 0; waited < 100; waited++) begin
+    reg_read(RegStatus, value);
+    if (value[13:12] == 2'b00) break;
+    repeat (20) @(posedge aclk);
+  end
+  check(value[13:12] == 2'b00, $sformatf("RECOVER restarts the channels (%s)", what));
+endtask
+
+// Reads of one ID to closed rows of channel B, one bank after another. Each read becomes ready
+// when the one before it has issued, so the queue holds a chain of same-ID reads
+task automatic same_id_chain(input int port, input int id, input int first_row, input int count);
+  for (int n = 0; n < count; n++) begin
+    void'(start_read(port, 6'(id), place_addr(1, n % NumBanks, first_row + n, n)));
+  end
+endtask
+
+// A word of a same-ID chain dropped on channel B, so the channel stops while the chain waits.
+// The older read that the drop passes is the one whose ACT goes out as the channel stops, so the
+// rounds sweep the dropped word over the chain, at the 1066 set, whose short RCD makes an ACT
+// come about every sixth DFI clock.
+task automatic test_rule_drop_order();
   int rounds;
   bit seen;
+  boot_set = 3;
   power_on();
   init_dram();
   allow_slverr(1);
 
   // The read enables after a time-out have their own test, so their check is waived here
   g_chan[1].u_dram.waive_missing_rddata_en = 1;
-  for (int line = 0; line < 8; line++) hot[line] = place_addr(1, line % 4, 20 + line / 4, line);
-  if (!$value$plusargs("rounds=%d", rounds)) rounds = 24;
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 64;
   for (int round = 0; round < rounds; round++) begin
-    note($sformatf("drop order round %0d", round));
+    int port;
+    int id;
+    int skip;
+    port = round % NumPorts;
+    id   = 1 + round % 3;
+    skip = 4 + round % 13;
+    note($sformatf(
+         "drop order round %0d: 16 reads of port %0d, ID %0d, word %0d dropped",
+         round,
+         port,
+         id,
+         skip
+         ));
+    g_chan[1].u_dram.drop_skip  = skip;
+    g_chan[1].u_dram.drop_words = 1;
+    same_id_chain(port, id, 40 + 16 * (round % 4), 16);
+    wait_irq(IrqRdTimeout, 8000, seen);
+    check(seen, $sformatf("RD_TIMEOUT raised in round %0d", round));
+    recover_channels($sformatf("round %0d", round));
+    drain_check($sformatf("same-ID reads of round %0d", round), 20000);
+  end
+  allow_slverr(0);
+  boot_set = 0;
+endtask
+
+// Read-data time-outs of channel B one after another, each recovered, under hot-line traffic
+task automatic test_rule_second_timeout();
+  logic [AddrWidth-1:0] hot[8];
+  logic [31:0] value;
+  int timeouts;
+  bit seen;
+  bit idle;
+  power_on();
+  init_dram();
+  allow_slverr(1);
+  g_chan[1].u_dram.waive_missing_rddata_en = 1;
+
+  // Seven hot lines on channel B and one on channel A, which keeps running
+  for (int line = 0; line < 8; line++) begin
+    hot[line] = place_addr(line < 7, line % 4, 20 + line / 4, line);
+  end
+  if (!$value$plusargs("timeouts=%d", timeouts)) timeouts = 6;
+  for (int timeout = 0; timeout < timeouts; timeout++) begin
+    note($sformatf("time-out %0d of channel B", timeout + 1));
     feed_stop = 0;
     fork
       hot_feed(0, hot);
@@ -355,29 +490,47 @@ task automatic test_rule_drop_order();
       begin
         repeat (300 + $urandom_range(200)) @(posedge aclk);
         g_chan[1].u_dram.drop_words = 1;
-        repeat (3000) @(posedge aclk);
+        while (g_chan[1].u_dram.drop_words != 0) @(posedge aclk);
+        note("channel B dropped a read word");
+        repeat (1500) @(posedge aclk);
         feed_stop = 1;
       end
     join
     wait_irq(IrqRdTimeout, 4000, seen);
-    check(seen, $sformatf("RD_TIMEOUT raised in round %0d", round));
-    reg_write(RegErrAddrLo, 32'h8000_0000);
-    reg_write(RegCtrl, 32'h8);
-    for (int waited = 0; waited < 100; waited++) begin
-      reg_read(RegStatus, value);
-      if (value[13:12] == 2'b00) break;
-      repeat (20) @(posedge aclk);
+    check(seen, $sformatf("RD_TIMEOUT raised for time-out %0d", timeout + 1));
+    reg_read(RegStatus, value);
+    check(value[13:12] == 2'b10, $sformatf("STATUS.STOPPED %b names channel B", value[13:12]));
+
+    // Every request is answered while the channel is stopped, reads and new writes SLVERR
+    drain_report($sformatf("channel B stopped after time-out %0d", timeout + 1), 20000, idle);
+    recover_channels($sformatf("after time-out %0d", timeout + 1));
+    if (!idle) begin
+      drain_report($sformatf("recovery after time-out %0d", timeout + 1), 20000, idle);
+      if (!idle) return;
     end
-    check(value[13:12] == 2'b00, $sformatf("RECOVER restarts channel B in round %0d", round));
-    drain_check($sformatf("hot-line traffic of round %0d", round), 40000);
   end
+
+  // Traffic after the last recovery is answered OKAY
   allow_slverr(0);
+  feed_stop = 0;
+  fork
+    hot_feed(0, hot);
+    hot_feed(1, hot);
+    hot_feed(2, hot);
+    hot_feed(3, hot);
+    begin
+      repeat (2000) @(posedge aclk);
+      feed_stop = 1;
+    end
+  join
+  drain_report("traffic after the last recovery", 20000, idle);
 endtask
 
 // Tests of this file; returns 0 for a name it does not hold
 function automatic bit rule_test_known(string name);
   return name inside {"rule_precharge", "rule_sr_exit", "rule_switch_hold", "rule_phyupd",
-                      "rule_debt", "rule_debt_hot", "rule_timeout_en", "rule_drop_order"};
+                      "rule_debt", "rule_debt_hot", "rule_timeout_en", "rule_drop_order",
+                      "rule_second_timeout"};
 endfunction
 
 task automatic run_rule_test(input string name);
@@ -389,6 +542,7 @@ task automatic run_rule_test(input string name);
     "rule_debt": test_rule_debt();
     "rule_debt_hot": test_rule_debt_hot();
     "rule_timeout_en": test_rule_timeout_en();
-    default: test_rule_drop_order();
+    "rule_drop_order": test_rule_drop_order();
+    default: test_rule_second_timeout();
   endcase
 endtask
