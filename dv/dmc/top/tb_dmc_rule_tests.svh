@@ -72,6 +72,7 @@ endtask
 // Self-refresh entered from power-down and left by software a few clocks later
 task automatic test_rule_sr_exit();
   logic [31:0] value;
+  logic [31:0] count_before;
   bit reached;
   int errors_before;
   cfg_pd_idle = 20;
@@ -83,13 +84,36 @@ task automatic test_rule_sr_exit();
     drain_check($sformatf("traffic before round %0d", round), 20000);
     wait_state(3, 8000, reached);
     check(reached, $sformatf("power-down entered (round %0d)", round));
+    reg_read(RegSrCount, count_before);
     repeat (round * 37 % 300) @(posedge aclk);
+    reg_write(RegIrqStatus, 32'(1) << IrqRefused);
     reg_write(RegCtrl, 32'h2);
     repeat (round % 6 * 4) @(posedge aclk);
     reg_write(RegCtrl, 32'h4);
-    wait_state(2, 8000, reached);
-    reg_read(RegSrCount, value);
-    check(reached, $sformatf("self-refresh left by CTRL.SR_EXIT, SR_COUNT %0d", value));
+
+    // An exit written while the entry still waits to start is refused, so send it again
+    reg_read(RegIrqStatus, value);
+    if (value[IrqRefused]) begin
+      note($sformatf("CTRL.SR_EXIT refused before the entry started (round %0d)", round));
+      reg_write(RegIrqStatus, 32'(1) << IrqRefused);
+      wait_state(4, 8000, reached);
+      check(reached, $sformatf("self-refresh entered after the refused exit (round %0d)", round));
+      reg_write(RegCtrl, 32'h4);
+    end
+
+    // Left once the entry is counted and the state is Normal, or PowerDown again after
+    // POWER_IDLE.PD idle clocks
+    reached = 0;
+    for (int waited = 0; waited < 8000 && !reached; waited += 40) begin
+      reg_read(RegSrCount, value);
+      if (value == count_before + 1) begin
+        reg_read(RegStatus, value);
+        reached = (value[2:0] == 3'd2) || (value[2:0] == 3'd3);
+      end
+      if (!reached) repeat (32) @(posedge aclk);
+    end
+    reg_read(RegStatus, value);
+    check(reached, $sformatf("self-refresh left by CTRL.SR_EXIT, STATUS %08h", value));
     check(model_errors() == errors_before, $sformatf(
           "no command but deselects before SRX (round %0d)", round));
     errors_before = model_errors();
