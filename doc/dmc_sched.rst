@@ -247,8 +247,10 @@ Stopped channel
 
 While ``dfi_stopped`` is high no command is picked for a queue entry. Instead,
 the oldest queued read whose port has a free slot is answered with CmdDrop,
-whatever its hazards, which keeps the order of each port and ID. A read that
-was already picked when the channel stopped goes out as CmdDrop too. Writes
+whatever its hazards. A read still masked by one of the last two picks (its
+ACT picked as the channel stopped) is not in the drop set, so a younger read of
+its port and ID waits for it, which keeps the order of each port and ID. A read
+that was already picked when the channel stopped goes out as CmdDrop too. Writes
 stay queued and are written after recovery. Maintenance and sequencer requests
 are still served.
 

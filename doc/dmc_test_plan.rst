@@ -130,10 +130,9 @@ so the test also runs from a random start state of the controller (in
 Verilator always, and in the simulator with its two-state random option on
 ``lnd_dmc``).
 
-A channel stopped by a read-data time-out stops driving ``dfi_rddata_en`` for
-reads it had issued, whose data it ignores. In ``dropped_word`` and
-``switch_dropped`` the channel models count those clocks as waived instead of
-flagging them, and print the count.
+A channel stopped by a read-data time-out still drives ``dfi_rddata_en`` for
+every read it had issued and ignores their data, so the channel models check
+the enables in every test, ``dropped_word`` and ``switch_dropped`` included.
 
 Data path tests
 ---------------

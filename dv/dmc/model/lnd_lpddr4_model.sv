@@ -74,8 +74,6 @@ module lnd_lpddr4_model
   bit active = 1;
   longint verbose_from = -1;
   bit check_vrcg = 1;
-  bit waive_missing_rddata_en = 0;
-  longint waived_rddata_en = 0;
 
   // Counts
   int errors = 0;
@@ -834,9 +832,7 @@ module lnd_lpddr4_model
 
     // Read data due at RL
     checks++;
-    if (waive_missing_rddata_en && !rddata_en && rd_slot.exists(now)) begin
-      waived_rddata_en++;
-    end else if (rddata_en !== rd_slot.exists(now)) begin
+    if (rddata_en !== rd_slot.exists(now)) begin
       fail($sformatf(
            "dfi_rddata_en %b where %s",
            rddata_en,
@@ -913,10 +909,6 @@ module lnd_lpddr4_model
         "lpddr4 %s: %0d commands, %0d checks, %0d errors, %0d read words, %0d write words, %0d REFab, %0d REFpb, %0d MRR, debt %0d..%0d",
         Channel == 0 ? "A" : "B", commands, checks, errors, rd_words, wr_words, refab_count,
         refpb_count, mrr_count, debt_min, debt_max);
-    if (waived_rddata_en != 0) begin
-      $display("lpddr4 %s: %0d DFI clocks of due read data without dfi_rddata_en waived",
-               Channel == 0 ? "A" : "B", waived_rddata_en);
-    end
   endfunction
 
 endmodule

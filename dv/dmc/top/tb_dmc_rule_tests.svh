@@ -457,8 +457,6 @@ task automatic test_rule_drop_order();
   init_dram();
   allow_slverr(1);
 
-  // The read enables after a time-out have their own test, so their check is waived here
-  g_chan[1].u_dram.waive_missing_rddata_en = 1;
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 64;
   for (int round = 0; round < rounds; round++) begin
     int port;
@@ -496,7 +494,6 @@ task automatic test_rule_second_timeout();
   power_on();
   init_dram();
   allow_slverr(1);
-  g_chan[1].u_dram.waive_missing_rddata_en = 1;
 
   // Seven hot lines on channel B and one on channel A, which keeps running
   for (int line = 0; line < 8; line++) begin

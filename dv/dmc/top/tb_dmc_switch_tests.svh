@@ -308,8 +308,6 @@ task automatic test_switch_dropped();
   power_on();
   init_dram();
   allow_slverr(1);
-  g_chan[0].u_dram.waive_missing_rddata_en = 1;
-  g_chan[1].u_dram.waive_missing_rddata_en = 1;
   background_traffic(20);
   repeat (300) @(posedge aclk);
   g_chan[1].u_dram.drop_words = 1;

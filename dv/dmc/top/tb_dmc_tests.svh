@@ -501,9 +501,6 @@ task automatic test_dropped_word();
   power_on();
   init_dram();
 
-  // A stopped channel drops the read enables of reads already issued, whose data it ignores
-  g_chan[0].u_dram.waive_missing_rddata_en = 1;
-  g_chan[1].u_dram.waive_missing_rddata_en = 1;
   for (int round = 0; round < 2; round++) begin
     int channel;
     channel = round;
