@@ -6,6 +6,7 @@ rtl/common/lnd_rst_sync.sv
 rtl/common/lnd_cdc_sync.sv
 rtl/common/lnd_cdc_fifo.sv
 rtl/common/lnd_cdc_handshake.sv
+rtl/common/lnd_cdc_reset.sv
 rtl/dmc/lnd_dmc_port_pkg.sv
 rtl/dmc/lnd_dmc_port_rd.sv
 rtl/dmc/lnd_dmc_port_wr.sv

@@ -8,11 +8,13 @@ module lnd_cdc_fifo #(
 ) (
     input  logic             wr_clk,
     input  logic             wr_rst_n,
+    input  logic             wr_open,
     input  logic             wr_valid,
     output logic             wr_ready,
     input  logic [Width-1:0] wr_data,
     input  logic             rd_clk,
     input  logic             rd_rst_n,
+    input  logic             rd_open,
     output logic             rd_valid,
     input  logic             rd_ready,
     output logic [Width-1:0] rd_data
@@ -42,8 +44,8 @@ module lnd_cdc_fifo #(
     return bin ^ (bin >> 1);
   endfunction
 
-  // Write side; ready stays low in reset and the cycle after it
-  assign wr_ready = wr_open_q && (wr_gray_q != (rd_gray_wr_sync ^ FullFlip));
+  // Write side; ready stays low in reset, the cycle after it and while the side is closed
+  assign wr_ready = wr_open_q && wr_open && (wr_gray_q != (rd_gray_wr_sync ^ FullFlip));
   assign wr_push = wr_valid && wr_ready;
   assign wr_ptr_next = wr_ptr_q + 1'b1;
 
@@ -89,8 +91,8 @@ module lnd_cdc_fifo #(
       .out_sync(wr_gray_rd_sync)
   );
 
-  // Read side
-  assign rd_valid = (rd_gray_q != wr_gray_rd_sync);
+  // Read side. Closing hides the head, because the other side's pointer may be clearing.
+  assign rd_valid = rd_open && (rd_gray_q != wr_gray_rd_sync);
   assign rd_pop = rd_valid && rd_ready;
   assign rd_ptr_next = rd_ptr_q + 1'b1;
   assign rd_data = store_q[rd_ptr_q[AddrWidth-1:0]];

@@ -6,6 +6,7 @@ module lnd_cdc_handshake #(
 ) (
     input  logic                src_clk,
     input  logic                src_rst_n,
+    input  logic                src_open,
     input  logic                src_req_valid,
     input  logic [ReqWidth-1:0] src_req_data,
     output logic                src_req_busy,
@@ -13,6 +14,7 @@ module lnd_cdc_handshake #(
     output logic [RspWidth-1:0] src_rsp_data,
     input  logic                dst_clk,
     input  logic                dst_rst_n,
+    input  logic                dst_open,
     output logic                dst_req_valid,
     output logic [ReqWidth-1:0] dst_req_data,
     input  logic                dst_rsp_valid,
@@ -72,7 +74,8 @@ module lnd_cdc_handshake #(
       .out_sync(dst_req_toggle_sync)
   );
 
-  assign dst_req_arrived = (dst_req_toggle_sync != dst_req_seen_q);
+  // A closed side takes nothing, because the other side's toggle may be clearing
+  assign dst_req_arrived = dst_open && (dst_req_toggle_sync != dst_req_seen_q);
 
   always_ff @(posedge dst_clk or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
@@ -111,7 +114,7 @@ module lnd_cdc_handshake #(
       .out_sync(src_rsp_toggle_sync)
   );
 
-  assign src_rsp_arrived = (src_rsp_toggle_sync != src_rsp_seen_q);
+  assign src_rsp_arrived = src_open && (src_rsp_toggle_sync != src_rsp_seen_q);
 
   always_ff @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin

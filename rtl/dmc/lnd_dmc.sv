@@ -80,7 +80,6 @@ module lnd_dmc
   // Resets
   logic aclk_rst_n;
   logic core_rst_n_sync;
-  logic both_rst_n;
   logic xing_aclk_rst_n;
   logic xing_core_rst_n;
 
@@ -117,9 +116,9 @@ module lnd_dmc
   logic [NumPorts-1:0] port_disp_purge_req_sync;
   logic [NumPorts-1:0] disp_port_purge_done;
   logic [NumPorts-1:0] disp_port_purge_done_sync;
-  logic core_alive_q;
-  logic core_alive_sync;
   logic core_up;
+  logic core_in_reset;
+  logic aclk_up;
 
   // Register bridge
   logic [8:0] apb_port_window_base;
@@ -228,9 +227,7 @@ module lnd_dmc
                                s_axi_awregion, s_axi_arlock, s_axi_arcache, s_axi_arprot,
                                s_axi_arqos, s_axi_arregion};
 
-  // Reset synchronizers; the crossings reset when either side resets
-  assign both_rst_n = aresetn & core_rst_n;
-
+  // Reset synchronizers
   lnd_rst_sync u_aclk_rst (
       .clk        (aclk),
       .rst_n_async(aresetn),
@@ -243,38 +240,19 @@ module lnd_dmc
       .rst_n_sync (core_rst_n_sync)
   );
 
-  lnd_rst_sync u_xing_aclk_rst (
-      .clk        (aclk),
-      .rst_n_async(both_rst_n),
-      .rst_n_sync (xing_aclk_rst_n)
+  // Crossing resets. Each side is cleared at once by its own reset, and on its own clock after
+  // it has closed when the other side resets.
+  lnd_cdc_reset u_xing_rst (
+      .lead_clk          (aclk),
+      .lead_rst_n        (aclk_rst_n),
+      .lead_xing_rst_n   (xing_aclk_rst_n),
+      .lead_open         (core_up),
+      .lead_peer_in_reset(core_in_reset),
+      .follow_clk        (core_clk),
+      .follow_rst_n      (core_rst_n_sync),
+      .follow_xing_rst_n (xing_core_rst_n),
+      .follow_open       (aclk_up)
   );
-
-  lnd_rst_sync u_xing_core_rst (
-      .clk        (core_clk),
-      .rst_n_async(both_rst_n),
-      .rst_n_sync (xing_core_rst_n)
-  );
-
-  // Core side out of reset, seen on aclk
-  always_ff @(posedge core_clk or negedge core_rst_n_sync) begin
-    if (!core_rst_n_sync) begin
-      core_alive_q <= 1'b0;
-    end else begin
-      core_alive_q <= 1'b1;
-    end
-  end
-
-  lnd_cdc_sync #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_core_alive_sync (
-      .clk     (aclk),
-      .rst_n   (xing_aclk_rst_n),
-      .in_async(core_alive_q),
-      .out_sync(core_alive_sync)
-  );
-
-  assign core_up = core_alive_sync & xing_aclk_rst_n;
 
   // Purge handshake, both directions
   lnd_cdc_sync #(
@@ -360,11 +338,13 @@ module lnd_dmc
       ) u_ar_fifo (
           .wr_clk  (aclk),
           .wr_rst_n(xing_aclk_rst_n),
+          .wr_open (core_up),
           .wr_valid(port_xing_ar_valid[port][chan]),
           .wr_ready(xing_port_ar_ready[port][chan]),
           .wr_data (port_xing_ar[port][chan]),
           .rd_clk  (core_clk),
           .rd_rst_n(xing_core_rst_n),
+          .rd_open (aclk_up),
           .rd_valid(xing_disp_ar_valid[port][chan]),
           .rd_ready(disp_xing_ar_ready[port][chan]),
           .rd_data (xing_disp_ar[port][chan])
@@ -377,11 +357,13 @@ module lnd_dmc
     ) u_wr_fifo (
         .wr_clk  (aclk),
         .wr_rst_n(xing_aclk_rst_n),
+        .wr_open (core_up),
         .wr_valid(port_xing_wr_valid[port]),
         .wr_ready(xing_port_wr_ready[port]),
         .wr_data (port_xing_wr[port]),
         .rd_clk  (core_clk),
         .rd_rst_n(xing_core_rst_n),
+        .rd_open (aclk_up),
         .rd_valid(xing_disp_wr_valid[port]),
         .rd_ready(disp_xing_wr_ready[port]),
         .rd_data (xing_disp_wr[port])
@@ -393,11 +375,13 @@ module lnd_dmc
     ) u_rd_fifo (
         .wr_clk  (core_clk),
         .wr_rst_n(xing_core_rst_n),
+        .wr_open (aclk_up),
         .wr_valid(disp_xing_rd_valid[port]),
         .wr_ready(xing_disp_rd_ready[port]),
         .wr_data (disp_xing_rd[port]),
         .rd_clk  (aclk),
         .rd_rst_n(xing_aclk_rst_n),
+        .rd_open (core_up),
         .rd_valid(xing_port_rd_valid[port]),
         .rd_ready(port_xing_rd_ready[port]),
         .rd_data (xing_port_rd[port])
@@ -409,11 +393,13 @@ module lnd_dmc
     ) u_b_fifo (
         .wr_clk  (core_clk),
         .wr_rst_n(xing_core_rst_n),
+        .wr_open (aclk_up),
         .wr_valid(disp_xing_b_valid[port]),
         .wr_ready(xing_disp_b_ready[port]),
         .wr_data (disp_xing_b[port]),
         .rd_clk  (aclk),
         .rd_rst_n(xing_aclk_rst_n),
+        .rd_open (core_up),
         .rd_valid(xing_port_b_valid[port]),
         .rd_ready(port_xing_b_ready[port]),
         .rd_data (xing_port_b[port])
@@ -449,6 +435,7 @@ module lnd_dmc
   ) u_reg_xing (
       .src_clk      (aclk),
       .src_rst_n    (xing_aclk_rst_n),
+      .src_open     (core_up),
       .src_req_valid(apb_regs_req_valid),
       .src_req_data (apb_regs_req),
       .src_req_busy (apb_regs_req_busy),
@@ -456,6 +443,7 @@ module lnd_dmc
       .src_rsp_data (regs_apb_rsp),
       .dst_clk      (core_clk),
       .dst_rst_n    (xing_core_rst_n),
+      .dst_open     (aclk_up),
       .dst_req_valid(xing_regs_req_valid),
       .dst_req_data (xing_regs_req),
       .dst_rsp_valid(regs_xing_rsp_valid),

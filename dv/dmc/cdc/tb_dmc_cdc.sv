@@ -25,11 +25,16 @@ module tb_dmc_cdc;
   int wclk_half;
   int rclk_half;
 
+  // Domain resets, and the crossing reset and open state of each side
   logic wside_rst_n;
   logic rside_rst_n;
-  logic both_rst_n;
+  logic wdom_rst_n;
+  logic rdom_rst_n;
   logic wr_rst_n;
   logic rd_rst_n;
+  logic w_open;
+  logic r_open;
+  logic r_in_reset;
 
   logic wide_wr_valid;
   logic wide_wr_ready;
@@ -81,11 +86,18 @@ module tb_dmc_cdc;
   int narrow_full_cycles;
   int handshakes;
   int resets;
+  int wside_resets;
+  int rside_resets;
   int sync_checks;
+  int lost;
+  int closed_checks;
 
   bit hs_outstanding;
   req_t hs_sent;
   int hs_wait;
+  logic [15:0] hs_sequence = 16'd0;
+  logic [15:0] hs_delivered;
+  bit hs_delivered_any;
 
   function automatic bit chance(int percent);
     return ($urandom % 100) < percent;
@@ -129,20 +141,30 @@ module tb_dmc_cdc;
     end
   end
 
-  // Resets as in the controller: either side's reset holds both sides of the crossing, and
-  // each side releases on its own clock
-  assign both_rst_n = wside_rst_n && rside_rst_n;
-
-  lnd_rst_sync u_wr_rst (
+  // Resets as in the controller: each domain's own reset, and the crossing reset handshake led
+  // by the write clock's domain
+  lnd_rst_sync u_wdom_rst (
       .clk        (wclk),
-      .rst_n_async(both_rst_n),
-      .rst_n_sync (wr_rst_n)
+      .rst_n_async(wside_rst_n),
+      .rst_n_sync (wdom_rst_n)
   );
 
-  lnd_rst_sync u_rd_rst (
+  lnd_rst_sync u_rdom_rst (
       .clk        (rclk),
-      .rst_n_async(both_rst_n),
-      .rst_n_sync (rd_rst_n)
+      .rst_n_async(rside_rst_n),
+      .rst_n_sync (rdom_rst_n)
+  );
+
+  lnd_cdc_reset u_xing_rst (
+      .lead_clk          (wclk),
+      .lead_rst_n        (wdom_rst_n),
+      .lead_xing_rst_n   (wr_rst_n),
+      .lead_open         (w_open),
+      .lead_peer_in_reset(r_in_reset),
+      .follow_clk        (rclk),
+      .follow_rst_n      (rdom_rst_n),
+      .follow_xing_rst_n (rd_rst_n),
+      .follow_open       (r_open)
   );
 
   // Devices under test
@@ -152,11 +174,13 @@ module tb_dmc_cdc;
   ) u_wide (
       .wr_clk  (wclk),
       .wr_rst_n(wr_rst_n),
+      .wr_open (w_open),
       .wr_valid(wide_wr_valid),
       .wr_ready(wide_wr_ready),
       .wr_data (wide_wr_data),
       .rd_clk  (rclk),
       .rd_rst_n(rd_rst_n),
+      .rd_open (r_open),
       .rd_valid(wide_rd_valid),
       .rd_ready(wide_rd_ready),
       .rd_data (wide_rd_data)
@@ -169,11 +193,13 @@ module tb_dmc_cdc;
   ) u_narrow (
       .wr_clk  (rclk),
       .wr_rst_n(rd_rst_n),
+      .wr_open (r_open),
       .wr_valid(narrow_wr_valid),
       .wr_ready(narrow_wr_ready),
       .wr_data (narrow_wr_data),
       .rd_clk  (wclk),
       .rd_rst_n(wr_rst_n),
+      .rd_open (w_open),
       .rd_valid(narrow_rd_valid),
       .rd_ready(narrow_rd_ready),
       .rd_data (narrow_rd_data)
@@ -185,6 +211,7 @@ module tb_dmc_cdc;
   ) u_handshake (
       .src_clk      (wclk),
       .src_rst_n    (wr_rst_n),
+      .src_open     (w_open),
       .src_req_valid(src_req_valid),
       .src_req_data (src_req_data),
       .src_req_busy (src_req_busy),
@@ -192,6 +219,7 @@ module tb_dmc_cdc;
       .src_rsp_data (src_rsp_data),
       .dst_clk      (rclk),
       .dst_rst_n    (rd_rst_n),
+      .dst_open     (r_open),
       .dst_req_valid(dst_req_valid),
       .dst_req_data (dst_req_data),
       .dst_rsp_valid(dst_rsp_valid),
@@ -203,22 +231,130 @@ module tb_dmc_cdc;
       .ResetValue(1'b0)
   ) u_sync (
       .clk     (rclk),
-      .rst_n   (rd_rst_n),
+      .rst_n   (rdom_rst_n),
       .in_async(sync_in),
       .out_sync(sync_out)
   );
 
-  // Every reset loses what the crossings held
-  always @(negedge both_rst_n) begin
+  // A FIFO loses its entries when its read side is cleared, or when its write side is cleared
+  // while the read side is held in reset
+  task automatic lose_wide();
+    lost += wide_expected.size();
     wide_expected.delete();
+  endtask
+
+  task automatic lose_narrow();
+    lost += narrow_expected.size();
     narrow_expected.delete();
-    hs_outstanding = 1'b0;
+  endtask
+
+  always @(negedge rd_rst_n) begin
+    lose_wide();
+    if (!wr_rst_n) lose_narrow();
     resets++;
   end
 
+  always @(negedge wr_rst_n) begin
+    lose_narrow();
+    if (!rd_rst_n) lose_wide();
+    resets++;
+  end
+
+  // A crossing's outputs move only at the edges of their own clock, unless that clock's domain
+  // is in reset
+  realtime wclk_edge_time = 0.0;
+  realtime rclk_edge_time = 0.0;
+  always @(posedge wclk) wclk_edge_time = $realtime;
+  always @(posedge rclk) rclk_edge_time = $realtime;
+
+  always @(wide_wr_ready or narrow_rd_valid or src_req_busy or src_rsp_valid or w_open) begin
+    if (wdom_rst_n && $realtime != wclk_edge_time) begin
+      check(1'b0, "a write clock side output moved between write clock edges");
+    end
+  end
+
+  always @(wide_rd_valid or narrow_wr_ready or dst_req_valid or r_open) begin
+    if (rdom_rst_n && $realtime != rclk_edge_time) begin
+      check(1'b0, "a read clock side output moved between read clock edges");
+    end
+  end
+
+  // Closed sides take nothing
+  always @(posedge wclk) begin
+    if (wdom_rst_n && !w_open) begin
+      check(!(wide_wr_valid && wide_wr_ready) && !(narrow_rd_valid && narrow_rd_ready),
+            "the write clock side moved while closed");
+      closed_checks++;
+    end
+  end
+
+  always @(posedge rclk) begin
+    if (rdom_rst_n && !r_open) begin
+      check(!(wide_rd_valid && wide_rd_ready) && !(narrow_wr_valid && narrow_wr_ready),
+            "the read clock side moved while closed");
+      closed_checks++;
+    end
+  end
+
+  // The read clock domain's reset is reported on the write clock within a synchronizer delay
+  realtime rdom_fell_time = 0.0;
+  realtime rdom_rose_time = 0.0;
+  int peer_checks;
+  always @(negedge rdom_rst_n) rdom_fell_time = $realtime;
+  always @(posedge rdom_rst_n) rdom_rose_time = $realtime;
+
+  always @(posedge wclk) begin
+    if (wdom_rst_n && $realtime > 2000.0) begin
+      automatic realtime limit = 6.0 * wclk_half + 4.0 * rclk_half;
+      if (r_in_reset) begin
+        check(!rdom_rst_n || ($realtime - rdom_rose_time < limit),
+              "read domain reported in reset long after its reset ended");
+      end else begin
+        check(rdom_rst_n || ($realtime - rdom_fell_time < limit),
+              "read domain not reported in reset long after its reset began");
+      end
+      peer_checks++;
+    end
+  end
+
+  // Cycles from the end of a domain's reset until both sides are open again
+  int wside_reopen_max = 0;
+  int rside_reopen_max = 0;
+  int reopen_count;
+  bit reopen_wait;
+  bit reopen_write_side;
+  int reopen_wclk;
+  int reopen_rclk;
+
+  always @(posedge wclk) begin
+    if (reopen_wait) begin
+      reopen_wclk++;
+      if (w_open && r_open) begin
+        if (reopen_write_side && reopen_wclk > wside_reopen_max) wside_reopen_max = reopen_wclk;
+        if (!reopen_write_side && reopen_rclk > rside_reopen_max) rside_reopen_max = reopen_rclk;
+        reopen_count++;
+        reopen_wait = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge rclk) begin
+    if (reopen_wait) reopen_rclk++;
+  end
+
+  task automatic reopen_start(bit write_side);
+    reopen_wait = 1'b1;
+    reopen_write_side = write_side;
+    reopen_wclk = 0;
+    reopen_rclk = 0;
+  endtask
+
+  always @(posedge wdom_rst_n) if (rdom_rst_n) reopen_start(1'b1);
+  always @(posedge rdom_rst_n) if (wdom_rst_n) reopen_start(1'b0);
+
   // Wide FIFO writer and scoreboard push
-  always @(posedge wclk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
+  always @(posedge wclk or negedge wdom_rst_n) begin
+    if (!wdom_rst_n) begin
       wide_wr_valid <= 1'b0;
       wide_wr_data  <= '0;
     end else begin
@@ -237,8 +373,8 @@ module tb_dmc_cdc;
   end
 
   // Wide FIFO reader and check
-  always @(posedge rclk or negedge rd_rst_n) begin
-    if (!rd_rst_n) begin
+  always @(posedge rclk or negedge rdom_rst_n) begin
+    if (!rdom_rst_n) begin
       wide_rd_ready <= 1'b0;
     end else begin
       if (wide_rd_valid && wide_rd_ready) begin
@@ -256,8 +392,8 @@ module tb_dmc_cdc;
   end
 
   // Narrow FIFO writer, on the other clock
-  always @(posedge rclk or negedge rd_rst_n) begin
-    if (!rd_rst_n) begin
+  always @(posedge rclk or negedge rdom_rst_n) begin
+    if (!rdom_rst_n) begin
       narrow_wr_valid <= 1'b0;
       narrow_wr_data  <= '0;
     end else begin
@@ -275,8 +411,8 @@ module tb_dmc_cdc;
   end
 
   // Narrow FIFO reader
-  always @(posedge wclk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
+  always @(posedge wclk or negedge wdom_rst_n) begin
+    if (!wdom_rst_n) begin
       narrow_rd_ready <= 1'b0;
     end else begin
       if (narrow_rd_valid && narrow_rd_ready) begin
@@ -293,37 +429,50 @@ module tb_dmc_cdc;
     end
   end
 
-  // Handshake source: one request at a time, its answer checked against the sent request
-  always @(posedge wclk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
-      src_req_valid <= 1'b0;
-      src_req_data  <= '0;
+  // Handshake source: one request at a time, offered only while the side is open, and its
+  // answer checked against the sent request
+  logic src_offer;
+  req_t src_offer_data;
+
+  assign src_req_valid = src_offer && w_open;
+  assign src_req_data  = src_offer_data;
+
+  always @(posedge wclk or negedge wdom_rst_n) begin
+    if (!wdom_rst_n) begin
+      src_offer      <= 1'b0;
+      src_offer_data <= '0;
       hs_wait = 0;
+      hs_outstanding = 1'b0;
     end else begin
+      if (src_req_valid) begin
+        hs_sent = src_offer_data;
+        hs_outstanding = 1'b1;
+        hs_wait = 0;
+      end
       // Request data counts only in its request cycle
-      src_req_valid <= 1'b0;
-      src_req_data  <= req_t'({$urandom, $urandom});
+      src_offer      <= 1'b0;
+      src_offer_data <= req_t'({$urandom, $urandom});
       if (src_rsp_valid) begin
         check(hs_outstanding, "handshake answered with no request outstanding");
         check(src_rsp_data == response_of(hs_sent), $sformatf(
               "handshake answer %h, expected %h", src_rsp_data, response_of(hs_sent)));
         hs_outstanding = 1'b0;
         handshakes++;
+      end else if (hs_outstanding && !w_open) begin
+        // A request is lost when the crossing closes before its answer
+        hs_outstanding = 1'b0;
       end else if (hs_outstanding) begin
         hs_wait++;
         if (hs_wait == HandshakeLimit) begin
           check(1'b0, "handshake request never answered");
         end
       end
-      if (!hs_outstanding && !src_req_busy && !src_req_valid && !stop_traffic && chance(
+      if (!hs_outstanding && !src_req_valid && w_open && !src_req_busy && !stop_traffic && chance(
               request_rate
           )) begin
-        automatic req_t req = req_t'({$urandom, $urandom});
-        src_req_valid <= 1'b1;
-        src_req_data  <= req;
-        hs_sent = req;
-        hs_outstanding = 1'b1;
-        hs_wait = 0;
+        src_offer      <= 1'b1;
+        src_offer_data <= req_t'({$urandom, $urandom, hs_sequence});
+        hs_sequence++;
       end
     end
   end
@@ -332,19 +481,26 @@ module tb_dmc_cdc;
   int   dst_delay;
   logic dst_pending;
 
-  always @(posedge rclk or negedge rd_rst_n) begin
-    if (!rd_rst_n) begin
+  always @(posedge rclk or negedge rdom_rst_n) begin
+    if (!rdom_rst_n) begin
       dst_rsp_valid <= 1'b0;
       dst_rsp_data  <= '0;
       dst_pending = 1'b0;
     end else begin
       dst_rsp_valid <= 1'b0;
+      if (!rd_rst_n) begin
+        dst_pending = 1'b0;
+      end
       if (dst_req_valid) begin
         check(!dst_pending, "second handshake request before the answer");
-        check(hs_outstanding && (dst_req_data == hs_sent), $sformatf(
+        check(dst_req_data == hs_sent, $sformatf(
               "handshake delivered %h, expected %h", dst_req_data, hs_sent));
+        check(!hs_delivered_any || (dst_req_data[15:0] != hs_delivered), $sformatf(
+              "handshake request %h delivered twice", dst_req_data));
+        hs_delivered = dst_req_data[15:0];
+        hs_delivered_any = 1'b1;
         dst_pending = 1'b1;
-        dst_delay   = between(0, 6);
+        dst_delay = between(0, 6);
       end else if (dst_pending) begin
         if (dst_delay == 0) begin
           dst_rsp_valid <= 1'b1;
@@ -362,16 +518,16 @@ module tb_dmc_cdc;
   logic [SyncWidth-1:0] sync_seen_1;
   logic [SyncWidth-1:0] sync_seen_2;
 
-  always @(posedge wclk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
+  always @(posedge wclk or negedge wdom_rst_n) begin
+    if (!wdom_rst_n) begin
       sync_in <= '0;
     end else if (chance(sync_rate)) begin
       sync_in <= SyncWidth'($urandom);
     end
   end
 
-  always @(posedge rclk or negedge rd_rst_n) begin
-    if (!rd_rst_n) begin
+  always @(posedge rclk or negedge rdom_rst_n) begin
+    if (!rdom_rst_n) begin
       sync_edges  = 0;
       sync_seen_1 = '0;
       sync_seen_2 = '0;
@@ -388,13 +544,18 @@ module tb_dmc_cdc;
     end
   end
 
-  // Reset pulses of one side, at times between clock edges
+  // Reset pulses of one side, at a point spread over the other clock's cycle
   task automatic side_reset(bit write_side, int length);
-    #(5 + 10 * between(0, 3));
     if (write_side) begin
+      @(posedge rclk);
+      #(5 + 10 * between(0, rclk_half / 5 - 1));
       wside_rst_n = 1'b0;
+      wside_resets++;
     end else begin
+      @(posedge wclk);
+      #(5 + 10 * between(0, wclk_half / 5 - 1));
       rside_rst_n = 1'b0;
+      rside_resets++;
     end
     #(10 * length + 5);
     if (write_side) begin
@@ -464,9 +625,18 @@ module tb_dmc_cdc;
     check(narrow_full_cycles > 1000, "narrow FIFO hardly ever full");
     check(handshakes > 1000, $sformatf("only %0d handshakes", handshakes));
     check(resets > 10, $sformatf("only %0d resets", resets));
+    check(wside_resets > 5 && rside_resets > 5, $sformatf(
+          "only %0d write side and %0d read side resets", wside_resets, rside_resets));
+    check(closed_checks > 50, $sformatf("only %0d closed cycles", closed_checks));
+    check(reopen_count > 10, $sformatf("only %0d reopenings", reopen_count));
     check(sync_checks > 1000, $sformatf("only %0d synchronizer checks", sync_checks));
-    $display("tb_dmc_cdc: %0d wide and %0d narrow entries, %0d handshakes, %0d resets", wide_moved,
-             narrow_moved, handshakes, resets);
+    $display(
+        "tb_dmc_cdc: %0d wide and %0d narrow entries, %0d handshakes, %0d resets, %0d entries lost",
+        wide_moved, narrow_moved, handshakes, resets, lost);
+    $display("tb_dmc_cdc: open again at most %0d write clocks after a write side reset",
+             wside_reopen_max);
+    $display("tb_dmc_cdc: open again at most %0d read clocks after a read side reset",
+             rside_reopen_max);
     $display("tb_dmc_cdc: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_dmc_cdc: FAIL");

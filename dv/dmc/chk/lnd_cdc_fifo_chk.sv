@@ -9,11 +9,13 @@ module lnd_cdc_fifo_chk #(
 ) (
     input logic                wr_clk,
     input logic                wr_rst_n,
+    input logic                wr_open,
     input logic                wr_valid,
     input logic                wr_ready,
     input logic [   Width-1:0] wr_data,
     input logic                rd_clk,
     input logic                rd_rst_n,
+    input logic                rd_open,
     input logic                rd_valid,
     input logic                rd_ready,
     input logic [   Width-1:0] rd_data,
@@ -27,19 +29,25 @@ module lnd_cdc_fifo_chk #(
 
   assign fill = wr_ptr_q - rd_ptr_q;
 
-  // Writer holds its offer until taken
+  // Writer holds its offer until taken or its side closes
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
-      wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr_valid && !wr_ready && wr_open |=> !wr_open || (wr_valid && $stable(
       wr_data
-  ))
+  )))
   else $error("lnd_cdc_fifo: write offer changed before it was taken");
 
-  // Read head holds until taken
+  // Read head holds until taken or its side closes
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_valid && !rd_ready |=> !rd_open || (rd_valid && $stable(
       rd_data
-  ))
+  )))
   else $error("lnd_cdc_fifo: read head changed before it was taken");
+
+  // A closed side neither pushes nor pops
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) !wr_open |-> !wr_ready)
+  else $error("lnd_cdc_fifo: ready while the write side is closed");
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !rd_open |-> !rd_valid)
+  else $error("lnd_cdc_fifo: valid while the read side is closed");
 
   // Gray pointers move by one bit and agree with the binary ones
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) $onehot0(
@@ -56,6 +64,22 @@ module lnd_cdc_fifo_chk #(
   else $error("lnd_cdc_fifo: more entries than the depth");
   assert property (@(posedge rd_clk) disable iff (!wr_rst_n || !rd_rst_n) fill <= PtrWidth'(Depth))
   else $error("lnd_cdc_fifo: more entries than the depth");
+
+  // Each side's handshake moves only at its own clock edge while the side is out of reset
+  realtime wr_edge_time = 0.0;
+  realtime rd_edge_time = 0.0;
+  always @(posedge wr_clk) wr_edge_time = $realtime;
+  always @(posedge rd_clk) rd_edge_time = $realtime;
+  always @(wr_ready) begin
+    if (wr_rst_n && $realtime != wr_edge_time) begin
+      $error("lnd_cdc_fifo: write ready moved between write clock edges");
+    end
+  end
+  always @(rd_valid) begin
+    if (rd_rst_n && $realtime != rd_edge_time) begin
+      $error("lnd_cdc_fifo: read valid moved between read clock edges");
+    end
+  end
 
   // Reset seen at a clock edge. From a random start state the reset net can begin low, and
   // then the flops reset only at the first edge, not at time zero.

@@ -8,6 +8,7 @@ module lnd_cdc_handshake_chk #(
 ) (
     input logic                src_clk,
     input logic                src_rst_n,
+    input logic                src_open,
     input logic                src_req_valid,
     input logic [ReqWidth-1:0] src_req_data,
     input logic                src_req_busy,
@@ -15,6 +16,7 @@ module lnd_cdc_handshake_chk #(
     input logic [RspWidth-1:0] src_rsp_data,
     input logic                dst_clk,
     input logic                dst_rst_n,
+    input logic                dst_open,
     input logic                dst_req_valid,
     input logic [ReqWidth-1:0] dst_req_data,
     input logic                dst_rsp_valid,
@@ -45,6 +47,14 @@ module lnd_cdc_handshake_chk #(
   assert property (@(posedge src_clk) disable iff (!src_rst_n)
       src_rsp_valid |-> src_req_busy ##1 !src_req_busy)
   else $error("lnd_cdc_handshake: response without a request");
+
+  // Requests only into an open crossing, and nothing taken by a closed side
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) src_req_valid |-> src_open)
+  else $error("lnd_cdc_handshake: request while the source side is closed");
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) !src_open |=> !src_rsp_valid)
+  else $error("lnd_cdc_handshake: response taken while the source side was closed");
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) !dst_open |=> !dst_req_valid)
+  else $error("lnd_cdc_handshake: request taken while the destination side was closed");
 
   // Destination request is a pulse with data held until its response
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_req_valid |=> !dst_req_valid)
