@@ -108,19 +108,19 @@ module lnd_dmc_port_rd
     return index;
   endfunction
 
-  // Take the AR head: error bursts need only a slot, DRAM reads also their crossing and
-  // no reads of the same ID left in the other channel
+  // Take the AR head: error bursts need only a slot, DRAM reads also the core side up, their
+  // crossing and no reads of the same ID left in the other channel
   assign any_free = |slot_free_q;
   assign alloc_slot = first_slot(slot_free_q);
   assign head_to_dram = (ar_head.resp == RespOkay);
   assign id_clear = (id_count_q[ar_head.id] == '0) || (id_chan_q[ar_head.id] == ar_head.channel);
   assign alloc = ar_head_valid && any_free &&
-      (!head_to_dram || (id_clear && xing_port_ar_ready[ar_head.channel]));
+      (!head_to_dram || (core_up && id_clear && xing_port_ar_ready[ar_head.channel]));
   assign ar_head_pop = alloc;
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_ar_out
-    assign port_xing_ar_valid[chan] = ar_head_valid && head_to_dram && any_free && id_clear &&
-        (ar_head.channel == chan_idx_t'(chan));
+    assign port_xing_ar_valid[chan] = ar_head_valid && head_to_dram && any_free && core_up &&
+        id_clear && (ar_head.channel == chan_idx_t'(chan));
     assign port_xing_ar[chan] = '{id: ar_head.id, addr: ar_head.addr};
   end
 
@@ -130,8 +130,8 @@ module lnd_dmc_port_rd
   assign any_error = |error_ready;
   assign error_slot = first_slot(error_ready);
   assign line_slot = id_first_q[xing_port_rd.id];
-  assign line_ready = xing_port_rd_valid && !purge_active && id_listed_q[xing_port_rd.id] &&
-      slot_to_dram_q[line_slot];
+  assign line_ready = xing_port_rd_valid && core_up && !purge_active &&
+      id_listed_q[xing_port_rd.id] && slot_to_dram_q[line_slot];
 
   assign beat_load = r_active_q && (!r_valid_q || s_axi_rready);
   assign last_load = beat_load && (r_left_q == 8'd0);

@@ -78,9 +78,10 @@ module lnd_dmc_port_wr
   axi_id_t b_id_q;
   logic [1:0] b_resp_q;
 
-  // Accept W beats while the port is open and the packet register is free
+  // Accept W beats while the port is open and the packet register is free. A DRAM write
+  // leaves only with the core side up, so that every packet counted stale had crossed.
   assign pkt_to_dram = (pkt_resp_q == RespOkay);
-  assign pkt_push = pkt_valid_q && !order_full && (!pkt_to_dram || xing_port_wr_ready);
+  assign pkt_push = pkt_valid_q && !order_full && (!pkt_to_dram || (core_up && xing_port_wr_ready));
   assign s_axi_wready = w_open && aw_head_valid && (!pkt_valid_q || pkt_push);
   assign w_take = s_axi_wvalid && s_axi_wready;
 
@@ -134,7 +135,7 @@ module lnd_dmc_port_wr
     end
   end
 
-  assign port_xing_wr_valid = pkt_valid_q && pkt_to_dram && !order_full;
+  assign port_xing_wr_valid = pkt_valid_q && pkt_to_dram && core_up && !order_full;
   assign port_xing_wr = '{
           id: pkt_id_q,
           addr: pkt_addr_q,
@@ -165,7 +166,7 @@ module lnd_dmc_port_wr
   // oldest ones SLVERR, counted when the reset is seen
   assign head_stale = order_head.to_dram && (stale_q != '0);
   assign b_from_xing = order_head.to_dram && !head_stale;
-  assign b_ready_src = !order_empty && (!b_from_xing || xing_port_b_valid);
+  assign b_ready_src = !order_empty && (!b_from_xing || (core_up && xing_port_b_valid));
   assign b_load = b_ready_src && (!b_valid_q || s_axi_bready);
   assign port_xing_b_ready = (b_load && b_from_xing) || purge_active;
 

@@ -161,6 +161,22 @@ module lnd_dmc_port_chk
       !s_axi_rvalid && !s_axi_bvalid && !port_xing_wr_valid && (port_xing_ar_valid == '0))
   else $error("dmc port: ready or valid while in reset");
 
+  // Nothing pushed into or taken from a crossing while the core side is down
+  assert property (@(posedge aclk) disable iff (!rst_n)
+      !core_up |-> (port_xing_ar_valid == '0) && !port_xing_wr_valid &&
+      !(xing_port_rd_valid && port_xing_rd_ready) && !(xing_port_b_valid && port_xing_b_ready))
+  else $error("dmc port: crossing used while the core side is down");
+
+  // READY and core_up move only at a clock edge unless the port itself is in reset, because
+  // the master and the port sample them at the same edge
+  realtime edge_time = 0.0;
+  always @(posedge aclk) edge_time = $realtime;
+  always @(s_axi_arready or s_axi_awready or s_axi_wready or core_up) begin
+    if (rst_n && $realtime != edge_time) begin
+      $error("dmc port: READY or core_up changed between clock edges at %0t", $realtime);
+    end
+  end
+
   // Never EXOKAY, and error beats carry no data
   assert property (@(posedge aclk) disable iff (!rst_n) s_axi_rvalid |-> s_axi_rresp != RespExOkay)
   else $error("dmc port: RRESP EXOKAY");
