@@ -411,6 +411,7 @@ module lnd_dmc
       .aclk                (aclk),
       .rst_n               (aclk_rst_n),
       .core_up             (core_up),
+      .core_in_reset       (core_in_reset),
       .psel                (psel),
       .penable             (penable),
       .pwrite              (pwrite),

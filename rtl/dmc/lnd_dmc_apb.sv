@@ -6,6 +6,7 @@ module lnd_dmc_apb
     input  logic                               aclk,
     input  logic                               rst_n,
     input  logic                               core_up,
+    input  logic                               core_in_reset,
     // APB slave
     input  logic                               psel,
     input  logic                               penable,
@@ -90,7 +91,7 @@ module lnd_dmc_apb
     end else begin
       case (state_q)
         BridgeIdle: begin
-          if (access && !core_up) begin
+          if (access && !core_up && core_in_reset) begin
             state_q   <= BridgeDone;
             prdata_q  <= '0;
             pslverr_q <= 1'b1;
