@@ -29,10 +29,12 @@ Clocks and resets
    * - ``core_rst_n``
      - Active-low asynchronous reset of the ``core_clk`` domain.
 
-The two clocks are asynchronous. Every signal between them passes one of three
+The two clocks are asynchronous. Every signal between them passes one of four
 crossing wrappers: an asynchronous FIFO (``lnd_cdc_fifo``), a two-flop
-synchronizer (``lnd_cdc_sync``) or a request and acknowledge handshake
-(``lnd_cdc_handshake``).
+synchronizer (``lnd_cdc_sync``), a request and acknowledge handshake
+(``lnd_cdc_handshake``) or the crossing reset handshake (``lnd_cdc_reset``).
+Each domain sees the other domain's reset only through synchronizers on its
+own clock.
 
 .. list-table:: Crossings
    :header-rows: 1
@@ -61,9 +63,13 @@ synchronizer (``lnd_cdc_sync``) or a request and acknowledge handshake
      - both
      - handshake
      - 1
-   * - ``irq``, core-side reset state, port purge request and done
+   * - ``irq``, port purge request and done
      - one way each
      - synchronizer
+     - 1
+   * - Crossing reset request, acknowledge and ``core_clk`` reset state
+     - both
+     - reset handshake
      - 1
 
 AXI4 slave ports
@@ -719,14 +725,17 @@ Resets
        reset ends, each port holds AWREADY, WREADY and ARREADY low until the
        core side reports that it holds nothing of the port and the bridge has
        read ``CONFIG`` again, which takes a few tens of ``aclk`` cycles plus
-       the time to issue the port's queued reads
+       the time to issue the port's queued reads. An APB access after the
+       reset waits until the bridge knows the state of the ``core_clk``
+       side, and is then taken
    * - ``core_rst_n`` alone
      - Queues, registers and the sequencer reset, and the DRAM needs
-       initialization again. While ``core_clk`` is in reset, the ports hold
-       AWREADY, WREADY and ARREADY low, answer every read and write that had
-       crossed with SLVERR, and the bridge answers PSLVERR. After the reset
-       ends the ports accept requests again, and they wait in the queues
-       until initialization is done
+       initialization again. From the second or third ``aclk`` edge after
+       ``core_rst_n`` falls, the ports hold AWREADY, WREADY and ARREADY low,
+       answer every read and write that had crossed with SLVERR, and the
+       bridge answers PSLVERR while ``core_clk`` is in reset. After the reset
+       ends the ports accept requests again, after a few tens of ``aclk``
+       cycles, and they wait in the queues until initialization is done
 
 No port accepts a transfer while the logic behind it is in reset.
 

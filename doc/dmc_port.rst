@@ -33,8 +33,9 @@ The unit is built from these modules:
      - W beat walk, line gather, write order FIFO, B register
    * - ``lnd_dmc_port_pkg``
      - Burst types, the burst decode and the beat walk functions
-   * - ``lnd_cdc_fifo``, ``lnd_cdc_sync``, ``lnd_cdc_handshake``
-     - Crossing wrappers
+   * - ``lnd_cdc_fifo``, ``lnd_cdc_sync``, ``lnd_cdc_handshake``,
+       ``lnd_cdc_reset``
+     - Crossing wrappers and the crossing reset handshake
    * - ``lnd_dmc_apb``
      - APB bridge and the ``CONFIG`` mirror, on ``aclk``
    * - ``lnd_dmc_regs``
@@ -54,8 +55,9 @@ Port interface
      - Clock and the synchronized ``aresetn``
    * - ``core_up``
      - in
-     - The core side is out of reset. It falls at once when ``core_clk``
-       resets
+     - Both sides of the crossings are out of reset and open. It comes from
+       ``aclk`` flops and falls two to three ``aclk`` cycles after
+       ``core_clk`` resets
    * - ``cfg_window_base``, ``cfg_row17``, ``cfg_valid``
      - in
      - ``CONFIG`` fields from the bridge's mirror, and that the mirror is
@@ -153,8 +155,10 @@ responses of the port's DRAM writes in W order.
 Core-side reset
 ---------------
 
-While ``core_up`` is low, every crossing of the port is held in reset and
-the core side keeps nothing of the port. The port then does the following:
+When ``core_up`` falls, the core side has lost everything of the port, and
+the port's side of every crossing is closed and then cleared. While
+``core_up`` is low, no read or write enters a crossing and no line or B
+leaves one. The port then does the following:
 
 * Every read slot that waits for a line is turned into an SLVERR error slot
   and the per-ID channel counts are cleared. These bursts are answered in
@@ -162,9 +166,14 @@ the core side keeps nothing of the port. The port then does the following:
 * The port counts the DRAM writes in its write order FIFO. That many of the
   oldest DRAM writes are answered SLVERR without waiting for the B crossing.
 * A burst that has already started on R finishes with the line it copied.
-* Address handshakes already taken and a write whose beats are not all in
+* Address handshakes already taken, a DRAM read at the head of the AR FIFO,
+  a write whose beats are not all in and a DRAM write in the packet register
   wait, with the readies low, and go on normally once ``core_up`` and
   ``cfg_valid`` are high again.
+
+Because nothing enters a crossing while ``core_up`` is low, every read and
+write that the port answers SLVERR itself had crossed before the reset, and
+every one sent after it is answered by the core side.
 
 Purge after an ``aclk`` reset
 -----------------------------
@@ -181,7 +190,7 @@ Crossings
 
 Every signal between ``aclk`` and ``core_clk`` passes one of three wrappers.
 The first flop of every synchronizer is named ``sync_meta_q`` (inside
-``lnd_cdc_sync``, which the other two wrappers instantiate), so that the
+``lnd_cdc_sync``, which the other three wrappers instantiate), so that the
 constraints can name it.
 
 .. list-table::
@@ -205,20 +214,96 @@ constraints can name it.
        back the same way. ``src_req_busy`` is high from the request to the
        cycle of ``src_rsp_valid``.
 
-Both sides of every crossing are reset together whenever either clock domain
-resets, and each side is released on its own clock. A side released early
-may already write into a FIFO or raise a request, which the other side takes
-once it is released.
+``lnd_cdc_fifo`` takes an open input for each side (``wr_open``,
+``rd_open``). While a side is closed, ``wr_ready`` or ``rd_valid`` is low,
+so that side neither pushes nor pops. ``lnd_cdc_handshake`` takes
+``src_open`` and ``dst_open`` in the same way, and a closed side ignores an
+arriving toggle.
+
+Crossing resets
+---------------
+
+Each clock domain sees the other domain's reset only through synchronizers
+on its own clock. ``lnd_cdc_reset`` runs a reset handshake between the
+``aclk`` side (the lead) and the ``core_clk`` side (the follower), and gives
+each side a crossing reset (``xing_aclk_rst_n``, ``xing_core_rst_n``) and an
+open signal (``core_up`` on ``aclk``, ``aclk_up`` on ``core_clk``). Every
+FIFO, the register handshake and their checkers take these. A side's own
+reset clears its side of every crossing at once. The other side closes in
+the cycle in which it sees that reset, and clears its crossing flops at the
+next edge of its own clock. Crossing resets and open signals come straight
+from flops, so nothing of one domain moves between the edges of its clock
+unless that domain itself is in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``lead_req_q``
+     - ``aclk`` to ``core_clk``
+     - The lead holds its crossings in reset and asks the follower to do the
+       same. It resets to 1.
+   * - ``follow_down_q``
+     - ``core_clk`` to ``aclk``
+     - The follower's crossings are in reset. It resets to 1.
+   * - ``follow_ack_q``
+     - ``core_clk`` to ``aclk``
+     - The follower has seen the request and its crossings are in reset.
+   * - ``follow_alive_q``
+     - ``core_clk`` to ``aclk``
+     - The ``core_clk`` domain is out of reset. Its synchronizer resets to 1,
+       so the lead reports ``lead_peer_in_reset`` only from a sampled 0.
+
+The lead's states are Request, Wait and Open. It enters Request from its
+own reset, or from Open when it sees the follower down, and then holds its
+side in reset with ``lead_req_q`` high. Once it sees ``follow_ack_q`` it
+releases its side and lowers the request (Wait), and once it sees
+``follow_down_q`` and ``follow_ack_q`` low it opens. The follower's states
+are Down, Ack and Up. Its own reset puts it in Down. From Down or Up it goes
+to Ack when it sees the request, and from Ack to Up when the request has
+been withdrawn. The request is held until the follower acknowledges it, and
+the follower stays down until it sees a request, so a reset pulse of either
+domain is never missed, however short it is and whatever the clock ratio.
+Each side is released only while the other side's crossing flops are in
+reset, so both pointers of every FIFO start from zero.
+
+A domain's reset clears its pointers and toggles at the same instant as its
+reset state, so the other side normally sees both at the same edge and has
+closed before it could use a cleared pointer. If the two synchronizers
+resolve a metastable sample differently, the pointer can be seen one cycle
+before the reset state, and that cycle is not covered.
+
+.. list-table:: Cycles from the end of a reset until ``core_up`` is high
+   :header-rows: 1
+
+   * - Reset
+     - Steps after the release
+   * - ``aresetn`` (follower already acknowledged)
+     - Reset synchronizer 2 ``aclk``, acknowledge seen 2 to 3 ``aclk``, request
+       withdrawal seen 2 to 3 ``core_clk``, follower up seen 2 to 3 ``aclk``
+   * - ``core_rst_n``
+     - Reset synchronizer 2 ``core_clk``, request seen 2 to 3 ``core_clk``,
+       acknowledge seen 2 to 3 ``aclk``, withdrawal seen 2 to 3
+       ``core_clk``, follower up seen 2 to 3 ``aclk``
+
+The ports open after ``core_up`` once the bridge has read ``CONFIG``, which
+is one round trip of the register handshake more.
 
 Register bridge
 ---------------
 
-The APB bridge answers every access with at least one wait state. While
-``core_up`` is low it answers PSLVERR with PRDATA zero in the next cycle,
-also for an access that was waiting for the crossing when ``core_up`` fell.
-Otherwise it sends one request through the handshake crossing (bit 44 write,
-bits 43:32 offset, bits 31:0 write data) and returns the response (bit 32
-PSLVERR, bits 31:0 PRDATA) with PREADY.
+The APB bridge answers every access with at least one wait state. With
+``core_up`` high it sends one request through the handshake crossing (bit 44
+write, bits 43:32 offset, bits 31:0 write data) and returns the response
+(bit 32 PSLVERR, bits 31:0 PRDATA) with PREADY. An access that finds
+``core_up`` low is answered PSLVERR with PRDATA zero in the next cycle only
+while the ``core_clk`` domain is seen in reset (``core_in_reset``).
+Otherwise it waits, for example in the first cycles after ``aresetn`` or
+while the reset handshake runs, and is taken once ``core_up`` is high. An
+access that was waiting for the crossing when ``core_up`` fell is answered
+PSLVERR.
 
 The bridge mirrors ``CONFIG.WINDOW_BASE`` and ``CONFIG.ROW17`` on ``aclk``
 for the ports. The mirror takes the data of every APB write of ``CONFIG``
@@ -280,15 +365,30 @@ ready gating, the crossing offers, the channel of every read and write, the
 same-ID rule across channels, ``len + 1`` beats with RLAST for every read
 burst in AR order per ID, one B per write burst in W order, the error answers
 the specification requires, the purge handshake and the port's slot and
-order bookkeeping. ``lnd_cdc_bind.sv`` binds the FIFO and handshake checkers
-into every crossing wrapper.
+order bookkeeping. It also checks that no crossing is used while
+``core_up`` is low, and that READY and ``core_up`` change only at ``aclk``
+edges unless the port is in reset. ``lnd_cdc_bind.sv`` binds the FIFO and
+handshake checkers into every crossing wrapper. They check that a closed
+side neither pushes nor pops and that each side's ``wr_ready`` and
+``rd_valid`` move only at its own clock edges. ``lnd_cdc_reset_bind.sv``
+binds the reset handshake checker, which checks that a crossing reset caused
+by the other domain follows a closed cycle, that crossing resets and open
+signals move only at their clock's edges unless the domain is in reset, and
+the order in which the two sides are released.
 
 The crossing testbench (``dv/dmc/cdc/tb_dmc_cdc``) runs two FIFOs of depth 4
 and 8 in opposite directions, the handshake and a synchronizer under two
-clocks whose periods change every phase, with random valid and ready, and
-resets of either side at times unrelated to the clocks. Each FIFO output is
-compared with a scoreboard queue of the values written, each handshake
-response with the request the testbench sent, and each synchronizer output
-with its input two clocks earlier. Run it with the simulator or Verilator
-from the repository root, with ``dv/dmc/cdc/tb_dmc_cdc.f`` and top
-``tb_dmc_cdc``. It ends with ``tb_dmc_cdc: N passed, 0 failed``.
+clocks whose periods change every phase, with random valid and ready. The
+crossings are reset as in the controller, by ``lnd_cdc_reset`` from two
+domain resets, and each domain's reset is asserted at a point spread over
+the other clock's cycle. Each FIFO output is compared with a scoreboard
+queue of the values written, which loses its entries only when a side is
+cleared. Each handshake request carries a sequence number and is checked
+for delivery once, and each response against the request the testbench
+sent. Each synchronizer output is compared with its input two clocks
+earlier. The testbench also checks that each side's outputs move only at
+its clock's edges unless its domain is in reset, that a closed side moves
+nothing, that the follower's reset is reported on the lead's clock within a
+synchronizer delay, and prints the most cycles a reopening took. Run it
+with the simulator or Verilator from the repository root, with
+``dv/dmc/cdc/tb_dmc_cdc.f`` and top ``tb_dmc_cdc``. It ends with ``tb_dmc_cdc: N passed, 0 failed``.
