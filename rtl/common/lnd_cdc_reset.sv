@@ -12,45 +12,70 @@ module lnd_cdc_reset (
     output logic follow_open
 );
 
+  // Follower beats the lead counts in a state before it acts on the follower's state. The first
+  // can be older than the state, or the synchronizer filling after a reset; the second answers
+  // an echo sent in the state. One more cycle lets a state bit that resolved a cycle later than
+  // the beat arrive.
+  localparam int BeatsNeeded = 2;
+  localparam int BeatWidth = $clog2(BeatsNeeded + 2);
+
+  typedef logic [BeatWidth-1:0] beat_count_t;
+
+  localparam beat_count_t BeatsSeen = beat_count_t'(BeatsNeeded);
+  localparam beat_count_t BeatsDone = beat_count_t'(BeatsNeeded + 1);
+
   typedef enum logic [1:0] {
-    LeadOpen    = 2'b00,
-    LeadWait    = 2'b01,
-    LeadRequest = 2'b10
+    LeadStart,
+    LeadRequest,
+    LeadWait,
+    LeadOpen
   } lead_state_t;
 
   typedef enum logic [1:0] {
-    FollowUp   = 2'b00,
-    FollowDown = 2'b10,
-    FollowAck  = 2'b11
+    FollowUp,
+    FollowDown,
+    FollowAck
   } follow_state_t;
 
   lead_state_t lead_state_q;
   lead_state_t lead_state_next;
   logic lead_req_q;
+  logic lead_released_q;
+  logic lead_echo_q;
+  beat_count_t lead_beats_q;
+  logic lead_beats_done;
   logic lead_down_sync;
   logic lead_ack_sync;
   logic lead_alive_sync;
+  logic lead_beat_sync;
 
   follow_state_t follow_state_q;
   follow_state_t follow_state_next;
   logic follow_down_q;
   logic follow_ack_q;
   logic follow_alive_q;
+  logic follow_beat_q;
   logic follow_req_sync;
+  logic follow_echo_sync;
 
-  // Lead side: ask for a follower reset, release once it is acknowledged, open once it is up
+  // Lead side: ask for a follower reset, release once it is acknowledged, open once it is up.
+  // The follower's state reaches the lead late, and a reset of either side can leave an old
+  // value on its way, so the lead acts only once the follower has beaten a few times in the
+  // current state and what it sees answers the current request.
+  assign lead_beats_done = (lead_beats_q == BeatsDone);
+
   always_comb begin
     lead_state_next = lead_state_q;
     case (lead_state_q)
-      LeadRequest: begin
-        if (lead_down_sync && lead_ack_sync) begin
+      LeadStart, LeadRequest: begin
+        if (lead_beats_done && lead_down_sync && lead_ack_sync) begin
           lead_state_next = LeadWait;
         end
       end
       LeadWait: begin
-        if (!lead_down_sync && !lead_ack_sync) begin
+        if (lead_beats_done && !lead_down_sync && !lead_ack_sync) begin
           lead_state_next = LeadOpen;
-        end else if (lead_down_sync && !lead_ack_sync) begin
+        end else if (lead_beats_done && lead_down_sync && !lead_ack_sync) begin
           lead_state_next = LeadRequest;
         end
       end
@@ -60,24 +85,47 @@ module lnd_cdc_reset (
         end
       end
       default: begin
-        lead_state_next = LeadRequest;
+        lead_state_next = LeadStart;
       end
     endcase
   end
 
   always_ff @(posedge lead_clk or negedge lead_rst_n) begin
     if (!lead_rst_n) begin
-      lead_state_q <= LeadRequest;
-      lead_req_q   <= 1'b1;
+      lead_state_q    <= LeadStart;
+      lead_req_q      <= 1'b1;
+      lead_released_q <= 1'b0;
     end else begin
-      lead_state_q <= lead_state_next;
-      lead_req_q   <= (lead_state_next == LeadRequest);
+      lead_state_q    <= lead_state_next;
+      lead_req_q      <= (lead_state_next == LeadStart) || (lead_state_next == LeadRequest);
+      lead_released_q <= (lead_state_next == LeadWait) || (lead_state_next == LeadOpen);
+    end
+  end
+
+  // Echo the follower's beat and count its changes, anew in each state until open
+  always_ff @(posedge lead_clk or negedge lead_rst_n) begin
+    if (!lead_rst_n) begin
+      lead_echo_q  <= 1'b0;
+      lead_beats_q <= '0;
+    end else begin
+      if (lead_state_q != LeadOpen) begin
+        lead_echo_q <= lead_beat_sync;
+      end
+      if (lead_state_next != lead_state_q) begin
+        lead_beats_q <= '0;
+      end else if ((lead_state_q != LeadOpen) && !lead_beats_done &&
+                   ((lead_beat_sync != lead_echo_q) ||
+                    (lead_beats_q == BeatsSeen))) begin
+        lead_beats_q <= lead_beats_q + 1'b1;
+      end
     end
   end
 
   // Close in the cycle the follower is seen down; the reset follows at the next edge. The
-  // request and the crossing reset come straight from a flop, so that neither can glitch.
-  assign lead_xing_rst_n = !lead_req_q;
+  // request and the crossing reset come straight from flops, so that neither can glitch. The
+  // own reset also clears the crossing directly, so that it holds from the first instant even
+  // when the flops start from an unknown state.
+  assign lead_xing_rst_n = lead_released_q && lead_rst_n;
   assign lead_open = (lead_state_q == LeadOpen) && !lead_down_sync;
 
   // Follower side: hold its crossings in reset from its own reset or a request until the
@@ -120,19 +168,28 @@ module lnd_cdc_reset (
     end
   end
 
-  assign follow_xing_rst_n = !follow_down_q;
+  // Beat once the lead has echoed the last beat
+  always_ff @(posedge follow_clk or negedge follow_rst_n) begin
+    if (!follow_rst_n) begin
+      follow_beat_q <= 1'b0;
+    end else if (follow_echo_sync == follow_beat_q) begin
+      follow_beat_q <= !follow_beat_q;
+    end
+  end
+
+  assign follow_xing_rst_n = !follow_down_q && follow_rst_n;
   assign follow_open = (follow_state_q == FollowUp) && !follow_req_sync;
 
   // Synchronizers. Each resets to the value that asks for no action, so that only a sampled
   // value moves a state machine; the follower is taken as alive until it is seen in reset.
   lnd_cdc_sync #(
-      .Width     (1),
+      .Width     (2),
       .ResetValue(1'b0)
-  ) u_req_sync (
+  ) u_follow_sync (
       .clk     (follow_clk),
       .rst_n   (follow_rst_n),
-      .in_async(lead_req_q),
-      .out_sync(follow_req_sync)
+      .in_async({lead_req_q, lead_echo_q}),
+      .out_sync({follow_req_sync, follow_echo_sync})
   );
 
   lnd_cdc_sync #(
@@ -146,13 +203,13 @@ module lnd_cdc_reset (
   );
 
   lnd_cdc_sync #(
-      .Width     (1),
+      .Width     (2),
       .ResetValue(1'b0)
-  ) u_ack_sync (
+  ) u_lead_sync (
       .clk     (lead_clk),
       .rst_n   (lead_rst_n),
-      .in_async(follow_ack_q),
-      .out_sync(lead_ack_sync)
+      .in_async({follow_ack_q, follow_beat_q}),
+      .out_sync({lead_ack_sync, lead_beat_sync})
   );
 
   lnd_cdc_sync #(

@@ -75,6 +75,7 @@ module tb_dmc_cdc;
   int narrow_read_rate;
   int request_rate;
   int sync_rate;
+  bit reset_often;
   bit stop_traffic;
 
   // Scoreboards and tallies
@@ -296,16 +297,19 @@ module tb_dmc_cdc;
     end
   end
 
-  // The read clock domain's reset is reported on the write clock within a synchronizer delay
+  // The read clock domain's reset is reported on the write clock within a synchronizer delay,
+  // once the write clock's own synchronizer has filled after its reset
   realtime rdom_fell_time = 0.0;
   realtime rdom_rose_time = 0.0;
+  realtime wdom_rose_time = 0.0;
   int peer_checks;
   always @(negedge rdom_rst_n) rdom_fell_time = $realtime;
   always @(posedge rdom_rst_n) rdom_rose_time = $realtime;
+  always @(posedge wdom_rst_n) wdom_rose_time = $realtime;
 
   always @(posedge wclk) begin
-    if (wdom_rst_n && $realtime > 2000.0) begin
-      automatic realtime limit = 6.0 * wclk_half + 4.0 * rclk_half;
+    automatic realtime limit = 6.0 * wclk_half + 4.0 * rclk_half;
+    if (wdom_rst_n && ($realtime - wdom_rose_time > limit) && $realtime > 2000.0) begin
       if (r_in_reset) begin
         check(!rdom_rst_n || ($realtime - rdom_rose_time < limit),
               "read domain reported in reset long after its reset ended");
@@ -574,6 +578,7 @@ module tb_dmc_cdc;
     narrow_read_rate = chance(20) ? between(1, 10) : between(20, 100);
     request_rate = between(5, 100);
     sync_rate = between(5, 50);
+    reset_often = chance(25);
   endtask
 
   // A falling edge at the start resets every flop from any start state
@@ -596,7 +601,8 @@ module tb_dmc_cdc;
                narrow_read_rate);
       repeat (PhaseCycles) begin
         @(negedge wclk);
-        if (chance(1) && chance(10)) begin
+        // Some phases reset often, so that a reset also lands in the handshake of the last one
+        if (reset_often ? chance(2) : (chance(1) && chance(10))) begin
           side_reset(chance(50), chance(30) ? 0 : between(1, 40));
         end
       end
