@@ -734,8 +734,9 @@ Resets
        ``core_rst_n`` falls, the ports hold AWREADY, WREADY and ARREADY low,
        answer every read and write that had crossed with SLVERR, and the
        bridge answers PSLVERR while ``core_clk`` is in reset. After the reset
-       ends the ports accept requests again, after a few tens of ``aclk``
-       cycles, and they wait in the queues until initialization is done
+       ends, once both sides of the crossings have been reset and the bridge
+       has read ``CONFIG`` again, the ports accept requests again, and they
+       wait in the queues until initialization is done
 
 No port accepts a transfer while the logic behind it is in reset.
 

@@ -255,19 +255,32 @@ unless that domain itself is in reset.
      - ``core_clk`` to ``aclk``
      - The ``core_clk`` domain is out of reset. Its synchronizer resets to 1,
        so the lead reports ``lead_peer_in_reset`` only from a sampled 0.
+   * - ``lead_echo_q``, ``follow_beat_q``
+     - both
+     - Beat ring. The follower flips its beat whenever it sees the lead's
+       echo equal to it, and the lead echoes the beat while it is not open.
 
-The lead's states are Request, Wait and Open. It enters Request from its
-own reset, or from Open when it sees the follower down, and then holds its
-side in reset with ``lead_req_q`` high. Once it sees ``follow_ack_q`` it
-releases its side and lowers the request (Wait), and once it sees
-``follow_down_q`` and ``follow_ack_q`` low it opens. The follower's states
-are Down, Ack and Up. Its own reset puts it in Down. From Down or Up it goes
-to Ack when it sees the request, and from Ack to Up when the request has
-been withdrawn. The request is held until the follower acknowledges it, and
-the follower stays down until it sees a request, so a reset pulse of either
-domain is never missed, however short it is and whatever the clock ratio.
-Each side is released only while the other side's crossing flops are in
-reset, so both pointers of every FIFO start from zero.
+The lead's states are Start, Request, Wait and Open. Its own reset puts it
+in Start, and it enters Request from Open or Wait when it sees the follower
+down and not acknowledging. In Start and Request it holds its side in reset
+with ``lead_req_q`` high. Once it sees ``follow_down_q`` and
+``follow_ack_q`` high it releases its side and lowers the request (Wait),
+and once it sees both low it opens. The follower's states are Down, Ack and
+Up. Its own reset puts it in Down. From Down or Up it goes to Ack when it
+sees the request, and from Ack to Up when the request has been withdrawn.
+
+The follower's state reaches the lead two to three ``aclk`` cycles late, and
+a reset of either domain can leave an older value on its way in either
+synchronizer. The lead therefore acts in Start, Request and Wait only once
+it has seen the follower's beat change twice in that state, and one cycle
+after that. The second change answers an echo the lead sent in the state,
+so the follower had then seen the current request, and the extra cycle
+covers a state bit that resolves a cycle later than the beat. The request
+is held until the follower acknowledges it, and the follower stays down
+until it sees a request, so a reset pulse of either domain is never missed,
+however short it is and whatever the clock ratio. Each side is released
+only while the other side's crossing flops are in reset, so both pointers
+of every FIFO start from zero.
 
 A domain's reset clears its pointers and toggles at the same instant as its
 reset state, so the other side normally sees both at the same edge and has
@@ -275,21 +288,12 @@ closed before it could use a cleared pointer. If the two synchronizers
 resolve a metastable sample differently, the pointer can be seen one cycle
 before the reset state, and that cycle is not covered.
 
-.. list-table:: Cycles from the end of a reset until ``core_up`` is high
-   :header-rows: 1
-
-   * - Reset
-     - Steps after the release
-   * - ``aresetn`` (follower already acknowledged)
-     - Reset synchronizer 2 ``aclk``, acknowledge seen 2 to 3 ``aclk``, request
-       withdrawal seen 2 to 3 ``core_clk``, follower up seen 2 to 3 ``aclk``
-   * - ``core_rst_n``
-     - Reset synchronizer 2 ``core_clk``, request seen 2 to 3 ``core_clk``,
-       acknowledge seen 2 to 3 ``aclk``, withdrawal seen 2 to 3
-       ``core_clk``, follower up seen 2 to 3 ``aclk``
-
-The ports open after ``core_up`` once the bridge has read ``CONFIG``, which
-is one round trip of the register handshake more.
+A beat takes one trip around the ring, three to four cycles of each clock.
+After the release of either reset the lead passes two states that each wait
+for two beats, so ``core_up`` rises about four ring trips later, plus the
+follower's own reset synchronizer after ``core_rst_n``. The ports open after
+``core_up`` once the bridge has read ``CONFIG``, which is one round trip of
+the register handshake more.
 
 Register bridge
 ---------------
@@ -381,7 +385,9 @@ and 8 in opposite directions, the handshake and a synchronizer under two
 clocks whose periods change every phase, with random valid and ready. The
 crossings are reset as in the controller, by ``lnd_cdc_reset`` from two
 domain resets, and each domain's reset is asserted at a point spread over
-the other clock's cycle. Each FIFO output is compared with a scoreboard
+the other clock's cycle. A quarter of the phases reset about once every 50
+write clocks, so that resets also land inside the handshake of the last
+one. Each FIFO output is compared with a scoreboard
 queue of the values written, which loses its entries only when a side is
 cleared. Each handshake request carries a sequence number and is checked
 for delivery once, and each response against the request the testbench
