@@ -17,10 +17,10 @@ fault: expect fail
 smtbmc yices
 
 [script]
-! sed -e 's/^module lnd_dmc_apb$/module lnd_dmc_apb_d07/' -e "89s/config_write_q <= 1'b0;/config_write_q <= 1'b1;/" lnd_dmc_apb.sv > lnd_dmc_apb_d07.sv
-! test "$(sed -n -e '3p' -e '89p' lnd_dmc_apb_d07.sv | tr -s ' ')" = "$(printf 'module lnd_dmc_apb_d07\n config_write_q <= 1'"'"'b1;')"
-fault: ! sed -i "139s/cfg_valid_q   <= 1'b0;/cfg_valid_q   <= 1'b1;/" lnd_dmc_apb_d07.sv
-fault: ! test "$(sed -n '139p' lnd_dmc_apb_d07.sv | tr -s ' ')" = " cfg_valid_q <= 1'b1;"
+! sed -e 's/^module lnd_dmc_apb$/module lnd_dmc_apb_d07/' -e "90s/config_write_q <= 1'b0;/config_write_q <= 1'b1;/" lnd_dmc_apb.sv > lnd_dmc_apb_d07.sv
+! test "$(sed -n -e '3p' -e '90p' lnd_dmc_apb_d07.sv | tr -s ' ')" = "$(printf 'module lnd_dmc_apb_d07\n config_write_q <= 1'"'"'b1;')"
+fault: ! sed -i "140s/cfg_valid_q   <= 1'b0;/cfg_valid_q   <= 1'b1;/" lnd_dmc_apb_d07.sv
+fault: ! test "$(sed -n '140p' lnd_dmc_apb_d07.sv | tr -s ' ')" = " cfg_valid_q <= 1'b1;"
 read_slang --top lnd_d07_miter lnd_dmc_pkg.sv lnd_dmc_apb.sv lnd_dmc_apb_d07.sv lnd_d07_miter.sv
 prep -top lnd_d07_miter
 
