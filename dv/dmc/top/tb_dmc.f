@@ -10,12 +10,16 @@ dv/bfm/lnd_apb_master_bfm.sv
 dv/dmc/chk/lnd_cdc_fifo_chk.sv
 dv/dmc/chk/lnd_cdc_handshake_chk.sv
 dv/dmc/chk/lnd_cdc_bind.sv
+dv/dmc/chk/lnd_cdc_reset_chk.sv
+dv/dmc/chk/lnd_cdc_reset_bind.sv
 dv/dmc/chk/lnd_dmc_port_chk.sv
 dv/dmc/chk/lnd_dmc_port_bind.sv
 dv/dmc/chk/lnd_dmc_dispatch_chk.sv
 dv/dmc/chk/lnd_dmc_dispatch_bind.sv
 dv/dmc/chk/lnd_dmc_queue_chk.sv
 dv/dmc/chk/lnd_dmc_queue_bind.sv
+dv/dmc/chk/lnd_dmc_queue_cmd_chk.sv
+dv/dmc/chk/lnd_dmc_queue_cmd_bind.sv
 dv/dmc/chk/lnd_dmc_sched_chk.sv
 dv/dmc/chk/lnd_dmc_sched_bind.sv
 dv/dmc/chk/lnd_dmc_dfi_chk.sv

@@ -395,6 +395,15 @@ task automatic core_reset_round(input string what, input int traffic_cycles,
   keep_running = 0;
   core_rst_n   = 1'b0;
   model.core_reset();
+
+  // The ports close at the second or third aclk edge after the fall, so a burst taken up to
+  // the third edge may have crossed and may be answered SLVERR
+  fork
+    begin
+      repeat (3) @(posedge aclk);
+      set_slverr_before($time + 1);
+    end
+  join_none
   note($sformatf(
        "%s: core_rst_n falls at %0t, %0d after an aclk edge, open at the pins%s",
        what,
