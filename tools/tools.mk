@@ -1,7 +1,9 @@
 # Team tools: simulator, synthesis, router and equivalence checker
 
-# Simulator
-SIM_CMD ?= poppy sim
+# Simulator, one thread a run, because the runners start one run per core and more threads than
+# cores doubled the CPU time of make test. A run ends at its twentieth error, which fails it
+# anyway, rather than print errors until its watchdog.
+SIM_CMD ?= poppy sim --threads 1 --build-threads 1 --stop-after-errors 20
 SIM_SEED_OPT ?= --seed
 SIM_PARAM_OPT ?= -G
 SIM_RANDOM_INIT_OPT ?= --two-state=random:1 --two-state-module lnd_llc
