@@ -135,14 +135,11 @@ formal:
 formal-faults:
 	python3 dv/formal/run.py --faults -j $(FORMAL_JOBS)
 
-# Mutants whose units pass their own tests, the cache's table and then the controller's; these
-# are deliberate test bugs
+# Mutants whose units pass their own tests, from the cache's table and the controller's in one
+# pool; these are deliberate test bugs
 MUTANT_UNITS ?= evict,data_array,xbar,part_ctrl,port,tag_pipe,mshr,maint,maint_walk,stash,part_count
 DMC_MUTANT_UNITS ?= dmc_port,dmc_cdc,dmc_regs,dmc_dispatch,dmc_queue,dmc_sched,dmc_dfi,dmc_maint,dmc_seq
 
 mutants:
-	@status=0; \
-	python3 dv/mutants/run.py -j $(JOBS) --units $(MUTANT_UNITS) || status=1; \
-	python3 dv/mutants/run.py --table dv/mutants/dmc_mutants.tsv -j $(JOBS) \
-	  --units $(DMC_MUTANT_UNITS) || status=1; \
-	exit $$status
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --table dv/mutants/dmc_mutants.tsv \
+	  -j $(JOBS) --units $(MUTANT_UNITS),$(DMC_MUTANT_UNITS)

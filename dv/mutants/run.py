@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the mutants of a table, dv/mutants/mutants.tsv unless --table names another.
+"""Run the mutants of a table, dv/mutants/mutants.tsv unless --table names others.
 
 Each mutant is applied to a copy of the project and its named test is run on
 that copy. A mutant is killed when the test fails, its cycle watchdog
@@ -19,6 +19,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -71,6 +72,17 @@ def apply(copy, row):
     return None
 
 
+def test_order(rows):
+    """Mutants with the longest named tests first, so that short ones fill the end of the run."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    import regress
+
+    tests = {t["name"]: t for t in regress.parse_list(ROOT / "dv" / "tests.list")}
+    last = (len(regress.BUILD_ORDER), 0)
+    return sorted(rows, key=lambda r: regress.build_rank(tests[r["test"]]) if r["test"] in tests
+                  else last)
+
+
 def run_one(row, out):
     copy = out / row["id"]
     if copy.exists():
@@ -83,13 +95,22 @@ def run_one(row, out):
         return row, "not applied", problem
     env = dict(os.environ)
     env["TEST_TIMEOUT"] = os.environ.get("MUTANT_TIMEOUT", "1800")
-    proc = subprocess.run(
+    start = time.time()
+    proc = subprocess.Popen(
         [sys.executable, str(copy / "dv" / "regress.py"), "--list",
          str(ROOT / "dv" / "tests.list"), "--only", "^" + re.escape(row["test"]) + "$",
-         "--out", str(copy / "build"), "-j", "2"],
-        cwd=copy, env=env, capture_output=True, text=True,
+         "--out", str(copy / "build"), "-j", "1"],
+        cwd=copy, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
     )
-    text = proc.stdout + proc.stderr
+    output = proc.stdout.read()
+    proc.stdout.close()
+
+    # Reap the runner here to read the CPU time of its whole tree
+    _, status, usage = os.wait4(proc.pid, 0)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    row = dict(row, times=f"{time.time() - start:5.0f} s {cpu:5.0f} cpu-s")
+    text = output
     if "BUILD FAILED" in text:
         return row, "build error", "no kill"
     if "wall-clock time-out" in text:
@@ -105,15 +126,27 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", default="", help="comma-separated units to run")
     parser.add_argument("--ids", default="", help="comma-separated mutant ids to run")
-    parser.add_argument("--table", default=str(TABLE))
+    parser.add_argument("--table", action="append",
+                        help="a mutant table; give it again to run several tables in one pool")
     parser.add_argument("--check", action="store_true",
                         help="only check that every row's line reads its old text")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
-    table = Path(args.table)
-    rows = load(table)
-    equivalent_file, waived_file = side_files(table)
+    # Read each table with its own proofs and waivers
+    rows = []
+    waived = {}
+    equivalent = {}
+    for table in [Path(t) for t in args.table or [TABLE]]:
+        rows += load(table)
+        equivalent_file, waived_file = side_files(table)
+        if waived_file.exists():
+            waived.update({r["id"]: r["reason"] for r in load(waived_file)})
+        if equivalent_file.exists():
+            equivalent.update({r["id"]: r["proof"] for r in load(equivalent_file)})
+    ids = [r["id"] for r in rows]
+    if len(set(ids)) != len(ids):
+        sys.exit("mutants: the tables share a mutant id")
 
     # Refuse a table whose rows no longer point at their lines
     problems = [(r["id"], mismatch(ROOT, r)) for r in rows]
@@ -137,14 +170,15 @@ def main():
     if args.ids:
         wanted = set(args.ids.split(","))
         rows = [r for r in rows if r["id"] in wanted]
-    waived = {r["id"]: r["reason"] for r in load(waived_file)} if waived_file.exists() else {}
-    equivalent = ({r["id"]: r["proof"] for r in load(equivalent_file)}
-                  if equivalent_file.exists() else {})
     out = ROOT / "build" / "mutants"
-    print(f"mutants: {len(rows)} to run (deliberate test bugs, applied to copies)", flush=True)
+    print(f"mutants: {len(rows)} to run on {args.jobs} jobs"
+          " (deliberate test bugs, applied to copies)", flush=True)
     killed = survived = 0
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, state, note in pool.map(lambda r: run_one(r, out), rows):
+        jobs = [pool.submit(run_one, r, out) for r in test_order(rows)]
+        for job in concurrent.futures.as_completed(jobs):
+            row, state, note = job.result()
             if state == "killed":
                 killed += 1
             elif state == "survived" and row["id"] in equivalent:
@@ -153,7 +187,10 @@ def main():
                 state = f"waived ({waived[row['id']]})"
             else:
                 survived += 1
-            print(f"  {row['id']} {row['unit']:12} {state:12} {row['test']} {note}", flush=True)
+            times = row.get("times", "")
+            print(f"  {row['id']} {row['unit']:12} {state:12} {row['test']:24} {times}  {note}",
+                  flush=True)
+    print(f"mutants: wall time {(time.time() - start) / 60:.1f} min")
     print(f"{killed} passed, {survived} failed")
     return 1 if survived else 0
 
