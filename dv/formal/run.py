@@ -23,6 +23,10 @@ FORMAL = ROOT / "dv" / "formal"
 FAULTS = FORMAL / "faults.tsv"
 DONE_LINE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 
+# Proofs that run for minutes, longest first. Starting them ahead of the short ones keeps the run
+# as short as its longest proof.
+LONG_FIRST = ("slot/port.sby", "mshr/mshr.sby prove", "evict/evict.sby copy")
+
 
 def proofs():
     return sorted(FORMAL.glob("*/*.sby"))
@@ -163,6 +167,8 @@ def main():
     else:
         items = [(p, t) for p in proofs() for t in tasks(p)]
         items = [(p, t) for p, t in items if re.search(args.only, label(p, t))]
+        items.sort(key=lambda item: LONG_FIRST.index(label(*item)) if label(*item) in LONG_FIRST
+                   else len(LONG_FIRST))
         if not items:
             print("formal: no proof found")
             print("0 passed, 1 failed")
