@@ -8,6 +8,11 @@ SIM_SEED_OPT ?= --seed
 SIM_PARAM_OPT ?= -G
 SIM_RANDOM_INIT_OPT ?= --two-state=random:1 --two-state-module lnd_llc
 
+# Folder option of the simulator's cache of compiled work, which the regression runner names. It
+# rebuilds what a changed source touches, and saves about one CPU second of every run after a
+# testbench's first.
+SIM_CACHE_OPT ?= --cache
+
 # Status file of a run, whose first word tells a refused source from a failed run
 SIM_STATUS_OPT ?= --status
 SIM_REFUSED_WORD ?= refused
