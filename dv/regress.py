@@ -238,6 +238,9 @@ def run_test(test, out_dir, build_dir, sim_cmd, coverage=False):
             if not random_init:
                 return test, "fail", (0.0, 0.0), "SIM_RANDOM_INIT_OPT is not set"
             cmd += shlex.split(random_init)
+        cache_opt = os.environ.get("SIM_CACHE_OPT", "")
+        if cache_opt:
+            cmd += shlex.split(cache_opt) + [str(out_dir / "sim_cache")]
         status = log.with_suffix(".status")
         status.unlink(missing_ok=True)
         status_opt = os.environ.get("SIM_STATUS_OPT", "")

@@ -95,6 +95,9 @@ def run_one(row, out):
         return row, "not applied", problem
     env = dict(os.environ)
     env["TEST_TIMEOUT"] = os.environ.get("MUTANT_TIMEOUT", "1800")
+
+    # Run without the simulator's cache, which one test on a copy never reuses
+    env["SIM_CACHE_OPT"] = ""
     start = time.time()
     proc = subprocess.Popen(
         [sys.executable, str(copy / "dv" / "regress.py"), "--list",
