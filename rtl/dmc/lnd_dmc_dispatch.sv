@@ -220,9 +220,13 @@ module lnd_dmc_dispatch
     // A write enters the queue when its B can go; the room was there when it was taken
     assign wr_stage_b_ok[chan] = xing_disp_b_ready[wr_stage_q[chan].port] ||
         port_disp_purge_req[wr_stage_q[chan].port];
+
+    // Answer a staged write of a stopped channel SLVERR instead. The queue frees no slot
+    // until recovery, and the port's later writes would wait behind it.
     assign wr_stage_move[chan] = wr_stage_valid_q[chan] && wr_stage_b_ok[chan] &&
-        queue_disp_wr_ready[chan];
-    assign disp_queue_wr_valid[chan] = wr_stage_valid_q[chan] && wr_stage_b_ok[chan];
+        (queue_disp_wr_ready[chan] || dfi_stopped[chan]);
+    assign disp_queue_wr_valid[chan] = wr_stage_valid_q[chan] && wr_stage_b_ok[chan] &&
+        !dfi_stopped[chan];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,7 +264,7 @@ module lnd_dmc_dispatch
     end
   end
 
-  // Early B when the queue takes the write, SLVERR for a stopped channel, OKAY for no strobes
+  // Early B as a write leaves its stage, SLVERR for a stopped channel, OKAY for no strobes
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
       b_from_stage[port] = 1'b0;
@@ -270,7 +274,7 @@ module lnd_dmc_dispatch
         if (wr_stage_move[chan] && (wr_stage_q[chan].port == port_idx_t'(port))) begin
           b_from_stage[port] = 1'b1;
           b_resp[port].id = wr_stage_q[chan].id;
-          b_resp[port].resp = RespOkay;
+          b_resp[port].resp = dfi_stopped[chan] ? RespSlvErr : RespOkay;
         end
       end
       disp_xing_b_valid[port] = (b_from_stage[port] || wr_direct[port]) &&

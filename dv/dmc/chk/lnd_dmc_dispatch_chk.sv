@@ -47,6 +47,14 @@ module lnd_dmc_dispatch_chk
 
   assign wr_taken = xing_disp_wr_valid & disp_xing_wr_ready;
 
+  // Staged writes whose B can go
+  logic [NumChannels-1:0] wr_stage_b_ok;
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_stage_b
+    assign wr_stage_b_ok[chan] = xing_disp_b_ready[wr_stage[chan].port] ||
+        port_disp_purge_req[wr_stage[chan].port];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int port = 0; port < NumPorts; port++) begin
@@ -179,10 +187,23 @@ module lnd_dmc_dispatch_chk
     else $error("lnd_dmc_dispatch: channel %0d read request dropped or changed", chan);
     assert property (@(posedge clk) disable iff (!rst_n)
                      wr_stage_valid[chan] && !(disp_queue_wr_valid[chan] &&
-        queue_disp_wr_ready[chan]) |=> wr_stage_valid[chan] && $stable(
+        queue_disp_wr_ready[chan]) && !(dfi_stopped[chan] && wr_stage_b_ok[chan]) |=>
+        wr_stage_valid[chan] && $stable(
         wr_stage[chan]
     ))
     else $error("lnd_dmc_dispatch: channel %0d write request dropped or changed", chan);
+
+    // A staged write of a stopped channel is never queued and leaves with SLVERR
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wr_stage_valid[chan] && dfi_stopped[chan] |-> !disp_queue_wr_valid[chan])
+    else $error("lnd_dmc_dispatch: channel %0d staged write queued while stopped", chan);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wr_stage_valid[chan] && dfi_stopped[chan] &&
+        xing_disp_b_ready[wr_stage[chan].port] && !port_disp_purge_req[wr_stage[chan].port] |->
+        disp_xing_b_valid[wr_stage[chan].port] &&
+        disp_xing_b[wr_stage[chan].port].resp == RespSlvErr &&
+        disp_xing_b[wr_stage[chan].port].id == wr_stage[chan].id)
+    else $error("lnd_dmc_dispatch: channel %0d staged write not answered SLVERR at the stop", chan);
   end
 
 endmodule

@@ -8,6 +8,7 @@ module tb_dmc_dispatch;
   localparam int ArDepth = 8;
   localparam int WrDepth = 4;
   localparam int BDepth = 8;
+  localparam int StopAnswerCycles = 100;
 
   // A read the model follows from its crossing to its line
   typedef struct {
@@ -133,6 +134,7 @@ module tb_dmc_dispatch;
   int b_okay;
   int b_slverr;
   int b_no_line;
+  int stage_slverr;
   int cap_reached;
   int purges;
 
@@ -373,6 +375,7 @@ module tb_dmc_dispatch;
     for (int chan = 0; chan < NumChannels; chan++) begin
       if (disp_queue_wr_valid[chan] && queue_disp_wr_ready[chan]) begin
         check(wr_staged[chan].size() != 0, "write reached a queue that nothing was sent to");
+        check(!dfi_stopped[chan], $sformatf("channel %0d write queued while stopped", chan));
         if (wr_staged[chan].size() != 0) begin
           write = wr_staged[chan].pop_front();
           check(disp_queue_wr[chan] == write.entry && disp_queue_wdb[chan] == write.wdb, $sformatf(
@@ -380,6 +383,25 @@ module tb_dmc_dispatch;
           queued_b[write.port] = !port_disp_purge_req[write.port];
           writes_queued++;
           writes_queued_by[write.port]++;
+        end
+      end else if (wr_staged[chan].size() != 0 && dfi_stopped[chan]) begin
+        // Expect SLVERR for a staged write of a stopped channel once its B can go
+        write = wr_staged[chan][0];
+        check(!disp_queue_wr_valid[chan], $sformatf(
+              "channel %0d offers a staged write to the queue while stopped", chan));
+        if (xing_disp_b_ready[write.port] || port_disp_purge_req[write.port]) begin
+          void'(wr_staged[chan].pop_front());
+          check(b_expect[write.port].size() == 1, $sformatf(
+                "port %0d has %0d B answers open with a write staged",
+                write.port,
+                b_expect[write.port].size()
+                ));
+          if (b_expect[write.port].size() != 0) begin
+            b_expect[write.port][$].resp = RespSlvErr;
+          end
+          queued_b[write.port] = !port_disp_purge_req[write.port];
+          b_slverr++;
+          stage_slverr++;
         end
       end
     end
@@ -421,7 +443,7 @@ module tb_dmc_dispatch;
       end
       if (queued_b[port]) begin
         check(disp_xing_b_valid[port], $sformatf(
-              "port %0d write queued without its B in the same clock", port));
+              "port %0d write left its stage without its B in the same clock", port));
       end
     end
 
@@ -565,6 +587,61 @@ module tb_dmc_dispatch;
     purges++;
   endtask
 
+  // A write waits in the stage of a full channel when the channel stops
+  task automatic stop_full_channel(int port);
+    wr_pkt_t pkt;
+    int limit;
+    int slverr_before;
+    $display("tb_dmc_dispatch: channel 0 stops with its queue full and port %0d staged", port);
+    for (int other = 0; other < NumPorts; other++) begin
+      feed_off[other] = 1'b1;
+    end
+    queue_ready_rate = '{0, 70};
+    b_drain_rate = 80;
+    slverr_before = stage_slverr;
+
+    // Queue one write to each channel behind each other
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      pkt.id = axi_id_t'(chan + 3);
+      pkt.channel = chan_idx_t'(chan);
+      pkt.addr = random_line(pkt.channel);
+      pkt.strb = '1;
+      for (int word = 0; word < LineBits / 32; word++) begin
+        pkt.data[word*32+:32] = $urandom;
+      end
+      wr_fifo[port].push_back(pkt);
+    end
+
+    // Wait for the first to sit in the stage
+    limit = 50;
+    while (wr_staged[0].size() == 0 && limit > 0) begin
+      step();
+      limit--;
+    end
+    check(limit > 0, $sformatf("port %0d write never reached the stage of channel 0", port));
+    repeat (20) begin
+      step();
+    end
+    check(wr_staged[0].size() == 1 && wr_fifo[port].size() == 1, $sformatf(
+          "port %0d write left the stage of a full channel", port));
+
+    // Stop the channel and expect both writes answered
+    dfi_stopped = 2'b01;
+    limit = StopAnswerCycles;
+    while ((wr_fifo[port].size() != 0 || b_expect[port].size() != 0) && limit > 0) begin
+      step();
+      limit--;
+    end
+    check(wr_staged[0].size() == 0, $sformatf(
+          "port %0d write still staged %0d cycles after the stop", port, StopAnswerCycles));
+    check(limit > 0, $sformatf(
+          "port %0d writes not all answered %0d cycles after the stop", port, StopAnswerCycles));
+    check(stage_slverr == slverr_before + 1, $sformatf(
+          "port %0d staged write not answered SLVERR", port));
+    dfi_stopped = 2'b00;
+    drain("stop of a full channel");
+  endtask
+
   initial begin
     int seed;
     int others_before;
@@ -594,6 +671,7 @@ module tb_dmc_dispatch;
     b_okay = 0;
     b_slverr = 0;
     b_no_line = 0;
+    stage_slverr = 0;
     cap_reached = 0;
     purges = 0;
     set_rates(0, 0, 0, 0, 0, 0);
@@ -646,6 +724,7 @@ module tb_dmc_dispatch;
     run_phase("channel 1 stopped", CyclesPerPhase / 2);
     dfi_stopped = 2'b00;
     drain("stopped channels");
+    stop_full_channel(1);
 
     // Purges with traffic on the other ports
     set_rates(30, 20, 70, 50, 80, 80);
@@ -658,12 +737,13 @@ module tb_dmc_dispatch;
     check(cap_reached > 20, "read cap hardly ever reached");
     check(b_slverr > 50, "too few writes to a stopped channel");
     check(b_no_line > 20, "too few writes without strobes");
+    check(stage_slverr > 0, "no staged write answered SLVERR");
     check(lines_dropped > 5, "too few lines dropped by a purge");
     check(purges == 2, "purges not all run");
     $display("tb_dmc_dispatch: %0d lines out, %0d dropped, %0d writes queued", lines_out,
              lines_dropped, writes_queued);
-    $display("tb_dmc_dispatch: B %0d OKAY, %0d SLVERR, %0d without a line", b_okay, b_slverr,
-             b_no_line);
+    $display("tb_dmc_dispatch: B %0d OKAY, %0d SLVERR (%0d from a stage), %0d without a line",
+             b_okay, b_slverr, stage_slverr, b_no_line);
     $display("tb_dmc_dispatch: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_dmc_dispatch: FAIL");
