@@ -713,7 +713,8 @@ Errors
        ``IRQ_STATUS.RD_TIMEOUT`` are set. New requests to the channel are
        answered SLVERR until ``CTRL.RECOVER`` (a controller update) or a new
        initialization. Writes queued before the stop stay queued and are
-       written after recovery
+       written after recovery. A write that waits for room in the queue when
+       the channel stops is a new request and is answered SLVERR
    * - PHY does not answer ``dfi_init_start``
      - ``IRQ_STATUS.PHY_FAIL``; a switch is abandoned with the old set kept
    * - Register access while ``core_clk`` is in reset

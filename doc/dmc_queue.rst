@@ -79,8 +79,15 @@ port's write order like any other.
    * - No strobe of the line is set
      - B OKAY, because nothing in the DRAM changes
 
-A write that is already in a stage when its channel stops still goes into the
-queue, like every write that the queue holds at the stop.
+A write that waits in a stage when its channel stops is not queued. It leaves
+the stage with B SLVERR as soon as its B crossing has room, in the port's
+write order, and the queue is not offered it. Otherwise a full queue, which a
+stopped channel never empties, would hold the write and every later write of
+its port until ``CTRL.RECOVER``. The answer is decided by ``dfi_stopped`` in
+the clock in which the write leaves the stage. A write that the queue takes in
+a clock in which ``dfi_stopped`` is still low is queued and answered OKAY,
+and like every write that the queue holds at the stop it is written after
+recovery.
 
 Return buffers
 ~~~~~~~~~~~~~~
@@ -266,8 +273,10 @@ Three checkers hold the rules of this note as concurrent assertions.
        zero. No return buffer is written when full or popped when empty. B
        and R go only into crossings with room and R holds its line until it
        is taken. Each write gets one B, in order, and a write to a stopped
-       channel gets SLVERR at once. Every popped line frees one slot, and a
-       purge is done only with nothing of the port left
+       channel gets SLVERR at once. A staged write of a stopped channel is
+       never offered to the queue and leaves with SLVERR once its B crossing
+       has room. Every popped line frees one slot, and a purge is done only
+       with nothing of the port left
 
 Three unit testbenches in ``dv/dmc/queue`` drive the units alone. Each runs in
 the simulator and in Verilator, with its file list and the testbench's name as
@@ -297,6 +306,9 @@ specification and follows each read to its line and each write to its B. The
 phases hold one port at its read cap and one port's B crossing full while the
 other ports must still move work, stop one channel's queues, stop each
 channel for writes, and purge two ports with lines still in their buffers.
+One phase holds channel 0's queue full while a write of port 1 waits in its
+stage with a write to channel 1 behind it, then stops channel 0 and expects
+the staged write answered SLVERR and both writes answered within 100 cycles.
 
 ``tb_dmc_drop_order`` joins one queue to the scheduler's pick
 (``lnd_dmc_sched_pick``), with the pick's registered drop set, the masks of
