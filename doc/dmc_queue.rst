@@ -112,7 +112,8 @@ Purge after a port reset
 While ``port_disp_purge_req`` of a port is high, the port's buffers are emptied
 one line per clock, the lines are dropped and their slots are freed as usual.
 No B is sent for the port, and its writes still go into the queues and are
-written. For each port and channel the dispatcher counts the reads in flight,
+written, except those to a stopped channel, which are dropped as they would be
+answered SLVERR. For each port and channel the dispatcher counts the reads in flight,
 from the clock it takes a read from the crossing to the clock it takes the
 read's line from the return buffer. Every read it dispatches comes back as
 exactly one line (data, a dropped read or a time-out), so a count of zero
