@@ -15,7 +15,7 @@ bridge on ``aclk`` and a handshake crossing.
    W  --------------------------> line gather -----------> write crossing
                                        |
                                        +--> write order (16) <-- B crossing --> B
-   R crossing --> R beat walk --> R register --> R
+   R crossing --> line register --> R beat walk --> R register --> R
 
 The unit is built from these modules:
 
@@ -107,29 +107,35 @@ AR crossing of its channel to be ready and no read of the same ID outstanding
 in the other channel. The port counts, per ID, the reads sent and not yet
 returned and the channel they went to. While that count is not zero and the
 channel differs, the read waits at the head of the AR FIFO, and every read
-behind it waits too. A read counts as returned when its line leaves the R
-crossing, because the R crossing is a FIFO that both channels' lines share.
+behind it waits too. A read counts as returned when its line starts on R,
+because the R crossing is a FIFO that both channels' lines share.
 
 The slots of one ID form a list in AR order, kept with a head and tail per ID
 and a next pointer per slot. Only the head of an ID's list may start on R.
 Because all outstanding reads of an ID are in one channel, and each channel
 returns the lines of one port and ID in order, the line at the head of the R
-crossing always belongs to the oldest DRAM read of its ID. The R beat walk
-starts one of two candidates:
+crossing always belongs to the oldest DRAM read of its ID.
 
-* the line at the R crossing head, if the head slot of its ID is that read
+The head of the R crossing is first copied into the line register, which is
+loaded whenever it is empty or its line starts in the same cycle. The
+crossing's storage is written on ``core_clk``, so its read data ends in this
+register and the per-ID lookup below starts from a flop. The register adds
+one ``aclk`` cycle to every DRAM read and still passes one line per cycle.
+The R beat walk starts one of two candidates:
+
+* the line in the line register, if the head slot of its ID is that read
   (no error burst of the ID is ahead of it), or
 * a slot at the head of its ID's list that is answered without data, the
   lowest such slot.
 
 When both wait they take turns. A starting burst copies its walk fields and
 the 512-bit line into registers, leaves its ID's list and frees its slot, and
-the line is popped from the crossing. The walk sends one beat per cycle into
-the R register while it is free or being taken, and a new burst starts in the
-cycle of the previous burst's last beat, so two-beat line reads run at one
-beat per ``aclk`` cycle. Each beat carries the 256-bit half of the line that
-its address selects, with the response of the line, and ``s_axi_rlast`` on
-beat ``len + 1``. Error bursts send ``len + 1`` beats of data zero with their
+the line register takes the next line from the crossing. The walk sends one
+beat per cycle into the R register while it is free or being taken, and a new
+burst starts in the cycle of the previous burst's last beat, so two-beat line
+reads run at one beat per ``aclk`` cycle. Each beat carries the 256-bit half
+of the line that its address selects, with the response of the line, and
+``s_axi_rlast`` on beat ``len + 1``. Error bursts send ``len + 1`` beats of data zero with their
 DECERR or SLVERR.
 
 Writes
@@ -166,6 +172,7 @@ leaves one. The port then does the following:
 * The port counts the DRAM writes in its write order FIFO. That many of the
   oldest DRAM writes are answered SLVERR without waiting for the B crossing.
 * A burst that has already started on R finishes with the line it copied.
+  A line waiting in the line register is dropped.
 * Address handshakes already taken, a DRAM read at the head of the AR FIFO,
   a write whose beats are not all in and a DRAM write in the packet register
   wait, with the readies low, and go on normally once ``core_up`` and

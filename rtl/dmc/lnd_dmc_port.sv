@@ -91,6 +91,8 @@ module lnd_dmc_port
   logic [ReadSlots-1:0] slot_free;
   logic [ReadSlots-1:0] slot_to_dram;
   logic [ReadSlots-1:0] slot_head;
+  logic line_held;
+  axi_id_t line_held_id;
   logic [NumIds-1:0] id_listed;
   logic [NumIds-1:0][ReadCountWidth-1:0] id_count;
   logic order_push;
@@ -195,6 +197,8 @@ module lnd_dmc_port
       .slot_free         (slot_free),
       .slot_to_dram      (slot_to_dram),
       .slot_head         (slot_head),
+      .line_held         (line_held),
+      .line_held_id      (line_held_id),
       .id_listed         (id_listed),
       .id_count          (id_count)
   );

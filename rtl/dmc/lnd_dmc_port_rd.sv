@@ -30,6 +30,8 @@ module lnd_dmc_port_rd
     output logic     [  ReadSlots-1:0]                     slot_free,
     output logic     [  ReadSlots-1:0]                     slot_to_dram,
     output logic     [  ReadSlots-1:0]                     slot_head,
+    output logic                                           line_held,
+    output axi_id_t                                        line_held_id,
     output logic     [     NumIds-1:0]                     id_listed,
     output logic     [     NumIds-1:0][ReadCountWidth-1:0] id_count
 );
@@ -48,6 +50,11 @@ module lnd_dmc_port_rd
   read_slot_t id_last_q[NumIds];
   logic [ReadCountWidth-1:0] id_count_q[NumIds];
   chan_idx_t id_chan_q[NumIds];
+
+  // R crossing head register
+  logic xing_line_valid_q;
+  rd_line_t xing_line_q;
+  logic xing_line_load;
 
   // R beat walk
   logic r_active_q;
@@ -88,6 +95,10 @@ module lnd_dmc_port_rd
   logic start;
   read_slot_t start_slot;
   beat_walk_t start_walk;
+  beat_walk_t line_walk;
+  beat_walk_t error_walk;
+  logic line_single;
+  logic error_single;
   axi_id_t pop_id;
   logic pop_single;
   read_slot_t pop_next;
@@ -124,14 +135,36 @@ module lnd_dmc_port_rd
     assign port_xing_ar[chan] = '{id: ar_head.id, addr: ar_head.addr};
   end
 
-  // Pick the next burst: the line at the crossing head when it is the oldest burst of its ID,
-  // else an error burst at the head of its ID, taking turns when both wait
+  // Register the R crossing head. The crossing's storage is written on core_clk, so its read
+  // data must end in a flop here and not run through the per-ID lookup below.
+  assign xing_line_load = xing_port_rd_valid && !purge_active && (!xing_line_valid_q || take_line);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xing_line_valid_q <= 1'b0;
+    end else if (!core_up) begin
+      xing_line_valid_q <= 1'b0;
+    end else if (xing_line_load) begin
+      xing_line_valid_q <= 1'b1;
+    end else if (take_line) begin
+      xing_line_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xing_line_load) begin
+      xing_line_q <= xing_port_rd;
+    end
+  end
+
+  // Pick the next burst: the registered line when it is the oldest burst of its ID, else an
+  // error burst at the head of its ID, taking turns when both wait
   assign error_ready = slot_head_q & ~slot_to_dram_q & ~slot_free_q;
   assign any_error = |error_ready;
   assign error_slot = first_slot(error_ready);
-  assign line_slot = id_first_q[xing_port_rd.id];
-  assign line_ready = xing_port_rd_valid && core_up && !purge_active &&
-      id_listed_q[xing_port_rd.id] && slot_to_dram_q[line_slot];
+  assign line_slot = id_first_q[xing_line_q.id];
+  assign line_ready = xing_line_valid_q && core_up && !purge_active &&
+      id_listed_q[xing_line_q.id] && slot_to_dram_q[line_slot];
 
   assign beat_load = r_active_q && (!r_valid_q || s_axi_rready);
   assign last_load = beat_load && (r_left_q == 8'd0);
@@ -140,15 +173,21 @@ module lnd_dmc_port_rd
   assign take_error = engine_free && any_error && !take_line;
   assign start = take_line || take_error;
   assign start_slot = take_line ? line_slot : error_slot;
-  assign start_walk = slot_walk_q[start_slot];
 
   // Lines of a purged port are dropped
-  assign port_xing_rd_ready = take_line || purge_active;
+  assign port_xing_rd_ready = !xing_line_valid_q || take_line || purge_active;
 
-  // Leave the ID's list at the start of the burst
+  // Leave the ID's list at the start of the burst. Look up both candidates before the pick,
+  // because the pick settles late and each lookup is a wide mux.
+  assign line_walk = slot_walk_q[line_slot];
+  assign error_walk = slot_walk_q[error_slot];
+  assign line_single = (id_first_q[line_walk.id] == id_last_q[line_walk.id]);
+  assign error_single = (id_first_q[error_walk.id] == id_last_q[error_walk.id]);
+
+  assign start_walk = take_line ? line_walk : error_walk;
   assign pop_id = start_walk.id;
-  assign pop_single = (id_first_q[pop_id] == id_last_q[pop_id]);
-  assign pop_next = slot_next_q[start_slot];
+  assign pop_single = take_line ? line_single : error_single;
+  assign pop_next = take_line ? slot_next_q[line_slot] : slot_next_q[error_slot];
 
   // Slot state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,7 +239,7 @@ module lnd_dmc_port_rd
   for (genvar id = 0; id < NumIds; id++) begin : g_id_hit
     assign id_alloc_hit[id] = alloc && (ar_head.id == axi_id_t'(id));
     assign id_pop_hit[id]   = start && (pop_id == axi_id_t'(id));
-    assign id_line_hit[id]  = take_line && (xing_port_rd.id == axi_id_t'(id));
+    assign id_line_hit[id]  = take_line && (xing_line_q.id == axi_id_t'(id));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,13 +306,13 @@ module lnd_dmc_port_rd
       r_size_q      <= start_walk.size;
       r_wrap_q      <= start_walk.wrap;
       r_wrap_mask_q <= start_walk.wrap_mask;
-      r_resp_q      <= take_line ? xing_port_rd.resp : slot_resp_q[start_slot];
+      r_resp_q      <= take_line ? xing_line_q.resp : slot_resp_q[start_slot];
     end else if (beat_load) begin
       r_offset_q <= beat_next(r_offset_q, r_size_q, r_wrap_q, r_wrap_mask_q);
       r_left_q   <= r_left_q - 8'd1;
     end
     if (take_line) begin
-      r_line_q <= xing_port_rd.data;
+      r_line_q <= xing_line_q.data;
     end
   end
 
@@ -310,6 +349,8 @@ module lnd_dmc_port_rd
   assign slot_free = slot_free_q;
   assign slot_to_dram = slot_to_dram_q;
   assign slot_head = slot_head_q;
+  assign line_held = xing_line_valid_q;
+  assign line_held_id = xing_line_q.id;
   assign id_listed = id_listed_q;
   for (genvar id = 0; id < NumIds; id++) begin : g_id_count
     assign id_count[id] = id_count_q[id];

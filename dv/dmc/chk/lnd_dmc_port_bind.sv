@@ -54,6 +54,8 @@ bind lnd_dmc_port lnd_dmc_port_chk u_lnd_dmc_port_chk (
     .slot_free           (slot_free),
     .slot_to_dram        (slot_to_dram),
     .slot_head           (slot_head),
+    .line_held           (line_held),
+    .line_held_id        (line_held_id),
     .id_listed           (id_listed),
     .id_count            (id_count),
     .order_push          (order_push),

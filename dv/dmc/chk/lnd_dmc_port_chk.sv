@@ -62,6 +62,8 @@ module lnd_dmc_port_chk
     input logic         [      ReadSlots-1:0]                     slot_free,
     input logic         [      ReadSlots-1:0]                     slot_to_dram,
     input logic         [      ReadSlots-1:0]                     slot_head,
+    input logic                                                   line_held,
+    input axi_id_t                                                line_held_id,
     input logic         [         NumIds-1:0]                     id_listed,
     input logic         [         NumIds-1:0][ReadCountWidth-1:0] id_count,
     input logic                                                   order_push,
@@ -244,6 +246,13 @@ module lnd_dmc_port_chk
       id_listed
   ))
   else $error("dmc port: read lists and their heads disagree");
+
+  // Line register: its line has a read of its ID waiting, and it empties while the core is down
+  assert property (@(posedge aclk) disable iff (!rst_n)
+      line_held |-> id_listed[line_held_id] && (id_count[line_held_id] != '0))
+  else $error("dmc port: line held for ID %0d with no read waiting", line_held_id);
+  assert property (@(posedge aclk) disable iff (!rst_n) !core_up |=> !line_held)
+  else $error("dmc port: line held after the core side went down");
   assert property (@(posedge aclk) disable iff (!rst_n)
       (order_to_dram <= order_count) && (order_stale <= order_to_dram))
   else $error("dmc port: write order counts inconsistent");
