@@ -36,6 +36,10 @@ module lnd_dmc_port_rd
     output logic     [     NumIds-1:0][ReadCountWidth-1:0] id_count
 );
 
+  localparam int SlotGroupSize = 8;
+  localparam int SlotGroups = ReadSlots / SlotGroupSize;
+  localparam int SlotGroupBits = $clog2(SlotGroupSize);
+
   // Slots: one per burst from its AR to its first R beat
   logic [ReadSlots-1:0] slot_free_q;
   logic [ReadSlots-1:0] slot_to_dram_q;
@@ -107,13 +111,25 @@ module lnd_dmc_port_rd
   logic [NumIds-1:0] id_pop_hit;
   logic [NumIds-1:0] id_line_hit;
 
-  // Lowest set bit of a slot vector
+  // Lowest set bit of a slot vector. Search groups of eight side by side and then pick the
+  // group, because synthesis builds one long chain from a plain search over all slots.
   function automatic read_slot_t first_slot(logic [ReadSlots-1:0] vec);
+    logic [SlotGroups-1:0] group_any;
+    logic [SlotGroupBits-1:0] group_low[SlotGroups];
     read_slot_t index;
+    for (int group = 0; group < SlotGroups; group++) begin
+      group_any[group] = |vec[group*SlotGroupSize+:SlotGroupSize];
+      group_low[group] = '0;
+      for (int bit_index = SlotGroupSize - 1; bit_index >= 0; bit_index--) begin
+        if (vec[group*SlotGroupSize+bit_index]) begin
+          group_low[group] = SlotGroupBits'(bit_index);
+        end
+      end
+    end
     index = '0;
-    for (int slot = ReadSlots - 1; slot >= 0; slot--) begin
-      if (vec[slot]) begin
-        index = read_slot_t'(slot);
+    for (int group = SlotGroups - 1; group >= 0; group--) begin
+      if (group_any[group]) begin
+        index = read_slot_t'(group * SlotGroupSize) | read_slot_t'(group_low[group]);
       end
     end
     return index;
