@@ -122,7 +122,7 @@ module lnd_dmc_port_rd
       group_low[group] = '0;
       for (int bit_index = SlotGroupSize - 1; bit_index >= 0; bit_index--) begin
         if (vec[group*SlotGroupSize+bit_index]) begin
-          group_low[group] = SlotGroupBits'(bit_index);
+          group_low[group] = SlotGroupBits'(unsigned'(bit_index));
         end
       end
     end
