@@ -55,6 +55,7 @@ package lnd_dmc_ref_model_pkg;
     longint data_cycle;
     longint b_cycle;
     bit may_land;
+    bit reset_seen;
   endclass
 
   class lnd_dmc_ref_model;
@@ -93,6 +94,7 @@ package lnd_dmc_ref_model_pkg;
       rec.data_cycle = now;
       rec.b_cycle = -1;
       rec.may_land = 1'b1;
+      rec.reset_seen = 1'b0;
       hist[line].push_back(rec);
       if (longint'(line) == trace_line) begin
         $display("%s trace: %0t port %0d write %0d data %h strb %h", name, now, port, rec.port_seq,
@@ -101,12 +103,14 @@ package lnd_dmc_ref_model_pkg;
       return rec;
     endfunction
 
-    // B taken: OKAY settles the write, SLVERR leaves it possible forever, DECERR drops it
+    // B taken: OKAY settles the write, SLVERR leaves it possible forever, DECERR drops it. An
+    // OKAY of a write that a core reset caught left the core before the reset, and the reset
+    // may still have dropped the write from its queue, so that write stays possible only.
     function void write_done(ref_line_t line, write_rec rec, logic [1:0] resp, longint now);
       if (longint'(line) == trace_line) begin
         $display("%s trace: %0t port %0d write %0d B %0d", name, now, rec.port, rec.port_seq, resp);
       end
-      if (resp == 2'b00) begin
+      if (resp == 2'b00 && !rec.reset_seen) begin
         rec.b_cycle = now;
       end else if (resp == 2'b11) begin
         rec.may_land = 1'b0;
@@ -114,12 +118,16 @@ package lnd_dmc_ref_model_pkg;
       prune(line);
     endfunction
 
-    // A core reset may lose writes already answered, so every write becomes possible only
+    // A core reset may lose writes already answered or still to be answered, so every write
+    // becomes possible only
     function void core_reset();
       foreach (hist[line]) begin
         write_rec recs[$];
         recs = hist[line];
-        foreach (recs[n]) if (recs[n].may_land) recs[n].b_cycle = -1;
+        foreach (recs[n]) begin
+          if (recs[n].may_land) recs[n].b_cycle = -1;
+          recs[n].reset_seen = 1'b1;
+        end
       end
     endfunction
 
