@@ -397,13 +397,11 @@ task automatic core_reset_round(input string what, input int traffic_cycles,
   model.core_reset();
 
   // The ports close at the second or third aclk edge after the fall, so a burst taken up to
-  // the third edge may have crossed and may be answered SLVERR, and a write taken by then may
-  // be answered OKAY from the crossing and still be lost with the queues
+  // the third edge may have crossed and may be answered SLVERR
   fork
     begin
       repeat (3) @(posedge aclk);
       set_slverr_before($time + 1);
-      #1 model.core_reset();
     end
   join_none
   note($sformatf(
