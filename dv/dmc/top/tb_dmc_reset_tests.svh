@@ -369,6 +369,7 @@ task automatic core_reset_round(input string what, input int traffic_cycles,
   int apb_errors;
   int apb_reads;
   bit poll;
+  bit poll_done;
   for (int port = 0; port < NumPorts; port++) set_rready(port, rready_pct);
   start_busy_ports(depth, low_addr(line_addr(1, 0)), 4096, 40);
   repeat (traffic_cycles) @(posedge aclk);
@@ -377,14 +378,18 @@ task automatic core_reset_round(input string what, input int traffic_cycles,
   apb_errors = 0;
   apb_reads = 0;
   poll = poll_apb;
+  poll_done = !poll_apb;
   if (poll_apb) begin
     fork
-      while (poll) begin
-        logic [31:0] value;
-        logic slverr;
-        reg_read_status(RegStatus, value, slverr);
-        apb_reads++;
-        if (slverr) apb_errors++;
+      begin
+        while (poll) begin
+          logic [31:0] value;
+          logic slverr;
+          reg_read_status(RegStatus, value, slverr);
+          apb_reads++;
+          if (slverr) apb_errors++;
+        end
+        poll_done = 1;
       end
     join_none
   end
@@ -417,7 +422,10 @@ task automatic core_reset_round(input string what, input int traffic_cycles,
   poll = 0;
   note($sformatf("%s: core_rst_n rises at %0t, %0d after an aclk edge", what, $time,
                  release_offset));
-  wait fork;
+
+  // Wait for the register poll only: the traffic processes may wait on bursts that finish only
+  // after the initialization below
+  wait (poll_done);
   if (poll_apb) begin
     note(
         $sformatf(
