@@ -360,6 +360,11 @@ task automatic port_channel_check(input string what, input int round);
   wait fork;
 endtask
 
+// Stop flag of the register poll in core_reset_round. It is kept at module level because the
+// model built by Verilator copies a task's local that a forked process only reads, and the
+// poll would then never see the task clear it.
+bit poll_running = 0;
+
 // One core_clk reset under traffic, then a new initialization
 // The reset falls assert_offset and rises release_offset time units after an aclk rising edge.
 // Every burst whose address handshake came before the fall may be answered SLVERR.
@@ -368,7 +373,6 @@ task automatic core_reset_round(input string what, input int traffic_cycles,
                                 input int depth, input int rready_pct, input bit poll_apb);
   int apb_errors;
   int apb_reads;
-  bit poll;
   bit poll_done;
   for (int port = 0; port < NumPorts; port++) set_rready(port, rready_pct);
   start_busy_ports(depth, low_addr(line_addr(1, 0)), 4096, 40);
@@ -377,12 +381,12 @@ task automatic core_reset_round(input string what, input int traffic_cycles,
   // Keep a register read open across the reset
   apb_errors = 0;
   apb_reads = 0;
-  poll = poll_apb;
+  poll_running = poll_apb;
   poll_done = !poll_apb;
   if (poll_apb) begin
     fork
       begin
-        while (poll) begin
+        while (poll_running) begin
           logic [31:0] value;
           logic slverr;
           reg_read_status(RegStatus, value, slverr);
@@ -418,8 +422,8 @@ task automatic core_reset_round(input string what, input int traffic_cycles,
        ));
   repeat (hold) @(posedge aclk);
   #(release_offset);
-  core_rst_n = 1'b1;
-  poll = 0;
+  core_rst_n   = 1'b1;
+  poll_running = 0;
   note($sformatf("%s: core_rst_n rises at %0t, %0d after an aclk edge", what, $time,
                  release_offset));
 
