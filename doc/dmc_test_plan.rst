@@ -319,3 +319,64 @@ Frequency, power and mode-register tests
        controller updates requested, acknowledged and released, with no
        command or data fault around them
      -
+
+Rule tests
+----------
+
+Each of these drives a case in which a command could break an LPDDR4 or DFI
+rule, and the channel and PHY models check the rule at the pins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``rule_precharge``
+     - MRW, ZQCAL and SRE with all eight pages open: ``RP_AB`` after PRE all
+       banks and ``RP_PB`` after each bank's last PRE
+   * - ``rule_sr_exit``
+     - Self-refresh entered from power-down and left by ``CTRL.SR_EXIT`` a few
+       clocks later, 24 rounds: only deselects between the CKE rise and SRX
+   * - ``rule_switch_hold``
+     - A switch that waits for a PHY update taken in power-down: only
+       deselects while the clock changes and during the ``FC`` wait
+   * - ``rule_phyupd``
+     - PHY updates under traffic at the least RL and ``RDLAT_MAX``: no command
+       more than the pick pipeline's clocks after the request, and the
+       acknowledge bound
+   * - ``rule_debt``, ``rule_debt_hot``
+     - LPDDR4-800 sets with MR4 at rates 6 and 7, short ZQ and MR4 intervals
+       and traffic on every bank: the debt stays within -64 to +64
+   * - ``rule_timeout_en``
+     - A dropped read word with 24 reads queued: ``dfi_rddata_en`` for every
+       read sent, also after the stop
+   * - ``rule_drop_order``
+     - Chains of 16 reads of one port and ID to closed rows, a word dropped
+       at a moving place in each of 64 rounds: drops keep AR order (queue
+       checker)
+   * - ``rule_second_timeout``
+     - Six read-data time-outs with recovery between them under four-port
+       traffic to hot lines: every request answered
+   * - ``perf_latency``
+     - The worst unloaded read against the allowance, leaving out reads that
+       meet a REF of their bank at the pins
+
+Reset tests
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``reset_core_queued``
+     - ``core_rst_n`` alone while reads wait in the ports and writes in their
+       packets, then initialization and reads and writes of every port to
+       both channels with their own data
+   * - ``reset_apb_early``
+     - An APB write and read in each of the first aclk cycles after
+       ``aresetn``: taken after wait states, never PSLVERR
+   * - ``reset_core_edges``, ``reset_aclk_edges``
+     - Each reset alone at 12 offsets over the other clock's cycle under
+       traffic: outputs change only at their own clock's edges, every
+       handshake answered once, and data checked after each reset

@@ -204,6 +204,9 @@ allocation. The testbench, its plusargs and the details of most tests are in
    * - ``top_maint_perf``
      - The flush targets at 1024 sets and other partitions' hit throughput
        during a flush
+   * - ``top_maint_hit_share``
+     - Other partitions' hit share during a flush of four dirty ways, on four
+       draws of the hit lines
    * - ``top_prefill``, ``top_prefill_queue``, ``top_prefill_rate``,
        ``top_prefill_error``, ``top_prefill_reclaim``,
        ``top_prefill_first_cycles``, ``top_prefill_first_cycles_1024``

@@ -156,35 +156,39 @@ make target named in its row.
 | Worst read time of a port whose set two other ports keep busy, AR handshake to last R beat, eight patterns | at most 256 cycles (the test's own bound) | 23 cycles (`top_set_contention`) | `make test` |
 | Time that six more merged writes per MSHR add to the worst read replay, all 32 MSHRs of a slice | reported | 160 cycles (530 against 370 from AR to first R) (`top_replay_wait`) | `make test` |
 | Worst setup slack of the whole block at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | -0.9 ps, total negative slack -3.3 ps, layout estimate +1 ps (1,140,379 cells, 1,000 RAM macros, see known issues) | `make synth` |
-| Worst setup slack of one slice at 1024 sets, same conditions | at least 0 | +35.6 ps, total negative slack 0, layout estimate +46 ps (194,078 cells) | `make synth SYNTH_TOP=lnd_slice` |
-| Worst setup slack of the crossbar, same conditions | at least 0 | +454.2 ps, layout estimate +2 ps | `make synth SYNTH_TOP=lnd_xbar SYNTH_PARAMS=` |
-| Worst setup slack of one port, same conditions | at least 0 | +236 ps, taken before this release's last changes, none of which was in the port | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
+| Worst setup slack of one slice at 1024 sets, same conditions, with the link times of `syn/lnd_slice.sdc` on every input and output | at least 0 | +90.8 ps, total negative slack 0, layout estimate -44 ps (194,555 cells, see known issues) | `make synth SYNTH_TOP=lnd_slice` |
+| Worst setup slack of the crossbar, same conditions and link times | at least 0 | -229.0 ps, layout estimate -64 ps (251,063 cells, see known issues) | `make synth SYNTH_TOP=lnd_xbar SYNTH_PARAMS=` |
+| Worst setup slack of one port, same conditions and link times | at least 0 | -69.1 ps, layout estimate +13 ps (31,480 cells, see known issues) | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
 
 ## Layout results
 
 `make pnr` lays out the block unit by unit at 16 sets per slice, where the
-data array columns still use RAM macros (`syn/README.rst`, Layout). One
-`make -k pnr PNR_THREADS=3` call in a clean clone of the release RTL and
-settings passed every unit and both gate-level steps in 73 minutes, on a
-machine shared with a CI run. Its figures below equal those of each unit's
-own earlier run (`make pnr-<unit>`), and its flow times are those of that
-call. The routed netlist of every unit was proved equal to its RTL by
-the equivalence checker, with the macros compared at their pins.
+data array columns still use RAM macros (`syn/README.rst`, Layout). Every
+link between two units has one time in the period: the driving unit's output
+delay and the receiving unit's input delay add up to one period, with the
+split taken from the worst paths of each link in a synthesis of the whole
+block with its unit borders kept (`make pnr-links`). Each unit was laid out
+once on the RTL of this release by its own target (`make pnr-<unit>
+PNR_THREADS=4`), one after another on a shared 8-core machine, and the
+routed netlist of every unit was proved equal to its RTL by the equivalence
+checker, with the macros compared at their pins. Every unit routed every net
+with no router DRC violation.
 
-| Unit | Cells | Macros | Area (um²) | Utilization | WC setup / hold | BC setup / hold | Router DRC | Flow time |
+| Unit | Cells | Macros | Area (um²) | Utilization | WC setup / hold | BC setup / hold | Flow time | Equivalence |
 |---|---|---|---|---|---|---|---|---|
-| Partition control with engines | 12,771 | 0 | 1,712 | 45.4% | +220.3 / +46.8 ps | +928.7 / +36.1 ps | 0 | 0.9 min |
-| Port | 38,334 | 4 | 6,451 | 43.1% | +995.0 / +55.5 ps | +1,503.0 / +33.5 ps | 0 | 4.4 min |
-| Crossbar | 296,600 | 96 | 49,289 | 43.6% | +831.5 / +25.3 ps | +934.8 / +29.4 ps | 0 | 28.2 min |
-| Slice, 16 sets | 266,159 | 110 | 44,369 | 42.8% | +313.8 / +49.1 ps | +679.4 / +15.3 ps | 0 | 18.4 min |
+| Partition control with engines | 12,898 | 0 | 1,711 | 45.4% | +206.8 / +43.2 ps | +746.2 / +34.6 ps | 0.6 min | proved, 5 s |
+| Port | 38,977 | 4 | 6,455 | 43.1% | +277.8 / +58.0 ps | +368.4 / +31.8 ps | 1.2 min | proved, 11 s |
+| Crossbar | 311,102 | 96 | 50,763 | 44.4% | +71.0 / +29.6 ps | +326.0 / +33.2 ps | 13.7 min | proved, 173 s |
+| Slice, 16 sets | 269,729 | 110 | 44,608 | 43.0% | +154.1 / +37.9 ps | +236.7 / +14.2 ps | 6.4 min | proved, 80 s |
 
-The gate-level steps of `make pnr` synthesized the whole block at 16 sets
-(1,261,994 cells). Started from unknown values, the netlist left reset with
-every AXI valid and ready signal of the slave and master ports, PREADY,
-PSLVERR and the interrupt known in all 130 cycles checked from two cycles
-into reset (`tb_gate_reset`, 3 checks passed). The top-level
-`random` test with 40 bursts per port then passed on the netlist, with 1,327
-reads checked against the reference model and no error (8 checks passed).
+The gate-level steps (`make pnr-gate-reset pnr-gate-random PNR_THREADS=4`)
+synthesized the whole block at 16 sets (1,261,193 cells, +96.9 ps with ideal
+clocks). Started from unknown values, the netlist left reset with every AXI
+valid and ready signal of the slave and master ports, PREADY, PSLVERR and the
+interrupt known in all 130 cycles checked from two cycles into reset
+(`tb_gate_reset`, 3 checks passed). The top-level `random` test with 40
+bursts per port then passed on the netlist, with 1,327 reads checked against
+the reference model and no error (8 checks passed).
 
 ## Verification results
 
@@ -239,11 +243,33 @@ Targets missed or not fully shown:
   slice change without a reset on its set copies gave -50.0 ps on another
   path of the same reorder buffer. Repeated runs of one RTL give the same
   netlist.
+- Other partitions' hit share during a flush of four dirty ways is 0.7473,
+  0.7499, 0.7653 and 0.7499 on the four draws of `top_maint_hit_share`,
+  against at least 0.75 (the test is listed as known to fail). The walker
+  reads one dirty line per slot and takes its guaranteed slot in four. When
+  hits alone fill the busiest slice's pipeline, as in this test, the ports
+  keep exactly three slots in four there, and the other slices follow its
+  pace, so the share sits on 0.75 and some draws fall just below. A walker
+  slot was confirmed to read its line in its own data-array cycle, so
+  write-backs take no bank cycles of the hits. Meeting the figure with
+  margin needs write-back reads outside the pipeline slots or a walker share
+  below one slot in four, which the requirements do not allow.
+- Synthesized alone with the link times of its constraints, the crossbar
+  misses its 745 ps request link by 229.0 ps (layout estimate -64 ps), on
+  the queue bypass from the link register through a net of 124 loads, and
+  the port misses by 69.1 ps on three bits of its burst splitter fed from
+  the crossbar's ready. The slice's layout estimate misses by 44 ps on its
+  corrected-error flag output, which has 320 ps of its link. Each unit's
+  layout meets these paths.
 - The layout was made unit by unit, because the whole block at 16 sets has
   1.26 million cells. The wires between units and a block-level clock tree
   are not timed. The units' ports are timed against the clock at each unit's
   median flip-flop, which assumes that the block's tree gives the partners a
-  latency close to it.
+  latency close to it. The link times come from a synthesis with the unit
+  borders kept, not from the flat netlist, and for three links (the port's
+  requests into the crossbar, the way masks and the reset-clear signal into
+  partition control) none of the 400 worst paths crossed the border, so the
+  receiver's share there is a bound taken from the slack range.
 - The layout reads copies of the PDK's RAM abstracts whose supply rails end
   96 nm short of the macro edge (`syn/pnr/macro_abstracts.py`), because the
   stock abstracts put the M4 rails 24 nm from the signal pins, closer than
@@ -383,8 +409,9 @@ per four DFI clocks, given for channel A and channel B.
 | Sequential reads in all-bank refresh mode | reported | 99.5% and 99.5% (`dmc_perf_allbank`) | `make test` |
 | Lines per microsecond of three ports while the fourth holds RREADY low, against without the hold | reported | 206.4 against 244.1 (`dmc_credits`) | `make test` |
 | Largest refresh debt seen, eighths of tREFI | at most 64 | 54, with MR4 at its highest rate (`dmc_mr4`) | `make test` |
-| Worst setup slack at the slow corner, `core_clk` 1.875 ns, ideal clocks | at least 0 | -348.1 ps, on the path from a port's B crossing through the dispatcher's write choice into the channel queue's free-entry index; 120 of the 200 worst ends are the scheduler's open-row registers, from its issue stage (337,008 cells, 78,820 flip-flops, no RAM macro in a crossing) | `make synth SYNTH_TOP=lnd_dmc` |
-| Worst setup slack at the slow corner, `aclk` 2.604 ns, ideal clocks | at least 0 | -358.2 ps, on the path from a port's R crossing through the port's same-ID bookkeeping into its per-ID head registers | `make synth SYNTH_TOP=lnd_dmc` |
+| Worst setup slack at the slow corner, `core_clk` 1.875 ns, ideal clocks | at least 0 | -223.4 ps, from the scheduler's pick masks into a bank's open-row register, before buffering; the layout estimate meets the clock by 15 ps (357,121 cells, 80,925 flip-flops, total negative slack -33.4 ns over both clocks) | `make synth SYNTH_TOP=lnd_dmc` |
+| Worst setup slack at the slow corner, `aclk` 2.604 ns, ideal clocks | at least 0 | -112.9 ps, from a port's R line register through its burst pick into the per-ID slot heads | `make synth SYNTH_TOP=lnd_dmc` |
+| Worst slack of the paths between the clocks, each bounded to 1.875 ns (Gray pointer bits to 0.9375 ns) | at least 0 | `aclk` to `core_clk` +515.0 ps, `core_clk` to `aclk` +746.0 ps, Gray pointers +745.8 ps | `make synth SYNTH_TOP=lnd_dmc` |
 
 The device model checks every timing rule of the active set on every command
 in every test, and the frequency-switch figure counts the time a channel that
@@ -399,12 +426,16 @@ The controller is not released. These items are open.
 
 Targets missed or not yet measured:
 
-- Synthesis at full size misses both clocks (`make synth SYNTH_TOP=lnd_dmc`,
-  one run): `core_clk` by 348.1 ps and `aclk` by 358.2 ps, on the paths in
-  the table above, with a total negative slack of 310.8 ns over both
-  clocks. The scheduler alone met 1.875 ns with 43 ps to spare, but its pick
-  is deeper than the plan's 13 gate levels (31 to 36 cells). No layout has
-  been made.
+- Synthesis at full size misses both clocks with ideal clocks before
+  buffering (`make synth SYNTH_TOP=lnd_dmc`): `core_clk` by 223.4 ps and
+  `aclk` by 112.9 ps, on the paths in the table above, with a total negative
+  slack of 33.4 ns. The layout estimate meets `core_clk` by 15 ps. The `aclk`
+  path became the worst when the R crossing's head got its own register so
+  that every path between the clocks meets its 1.875 ns bound; two attempts
+  (the register alone gave -188.0 ps, a search of the read slots in groups of
+  eight -77.5 ps in a run before the last dispatcher change) did not close
+  it. The scheduler's pick is deeper than the plan's 13 gate levels. No
+  layout has been made.
 - Line and branch coverage, cover points and formal proofs of the controller
   have not been run. Its RTL is built without coverage, and `make coverage`
   reports the cache only.
@@ -425,9 +456,34 @@ Weaknesses found and left open:
   sequencer waiting, because `INIT_RESPONSE` bounds only the drop.
 - After a read-data time-out an MRR is answered 0, which the maintenance unit
   takes as the normal refresh rate until the next MR4 read.
-- A normal maintenance request that waits (ZQ, MR4, a software command or a
-  pulled-in refresh) blocks a forced refresh until the scheduler takes it
-  after 256 DFI clocks.
+- Refresh waits through a PHY update, because maintenance goes only while the
+  sequencer does not hold the channels. An update longer than about REFI / 2
+  at the hot MR4 rate that begins with the debt at +48 lets the debt pass +64.
+- A software mode-register command accepted just before an operation starts
+  is issued after it, after a switch on the new set point. A ZQCAL START
+  withdrawn at a switch or self-refresh entry still runs once after it. MRW,
+  ZQCAL and SRE also wait for `RFC_PB` of a refreshing bank, which the timing
+  table does not ask for.
+- `dfi_init_start` is gated by `dfi_phyupd_req` without a flop, so the PHY
+  never sees both high, and the sequencer's request valid to the schedulers
+  is combinational in the clock of an acknowledge that follows a withdrawal
+  for a PHY update. Synthesis times both with the rest, and neither was
+  looked at on its own.
+- A crossing side can see the other side's cleared pointer one cycle before
+  the reset state, if the pointer and reset-state synchronizers resolve a
+  metastable sample differently. Zero-delay simulation cannot show the
+  `aresetn` half of a mid-cycle clear, so the crossing checkers assert that
+  each side's READY, valid and reset state change only on its own clock
+  (`dv/dmc/chk/lnd_cdc_reset_chk.sv`, `lnd_dmc_port_chk.sv`).
+- After `aresetn`, an APB access waits until the bridge knows the state of
+  the core side, up to about 50 `aclk` cycles at the 4266 set, and after
+  either reset ARREADY rises about 28 to 31 `aclk` cycles after the release.
+- The switch times of `dmc_switch_pairs` move with the start time of the
+  traffic: a variant of the crossing reset that only moved the traffic start
+  gave 230 DFI clocks for F0 to F3 against the target of 200.
+- The channel model cannot see the phase of the controller's refresh interval
+  counter at the pins, so it allows the debt one eighth beyond -64 to +64;
+  the controller's own checker holds the exact range.
 - ZQ calibration, MR4 reads and software mode-register commands that fall due
   in power-down wait until the channels leave it.
 - A read waits at its port while its ID has reads in the other channel. With
