@@ -113,27 +113,27 @@ and its hit or miss unchanged.
 
 `.ci/run` was timed once on a clean clone of the commit before this README
 change, with an empty HOME, on this 8-core machine with nothing else running.
-Every step passed. A 2-core run was not taken.
+Every step passed.
 
 | Step | 8 cores, wall min | 8 cores, CPU min |
 |---|---|---|
-| `make lint` | 1.1 | 2.4 |
-| `make test` | 14.0 | 102.3 |
+| `make lint` | 0.7 | 1.6 |
+| `make test` | 4.0 | 31.4 |
 | `make elab` | 0.0 | 0.0 |
-| `make coverage` | 15.0 | 83.6 |
-| `make formal` | 3.4 | 10.1 |
-| `make mutants` | 13.2 | 56.1 |
-| all steps | 46.7 | 254.5 |
+| `make coverage` | 10.8 | 59.6 |
+| `make formal` | 1.9 | 6.5 |
+| `make mutants` | 1.1 | 4.7 |
+| all steps | 18.5 | 103.8 |
 
-The whole run is over the half hour that CI aims at on eight cores, and its
-254.5 CPU minutes would not fit CI's two hours on a 2-core machine (see the
-known issues). The simulator takes more than one core per test where it can,
-so the CPU time of `make test` and `make mutants` is higher on eight cores.
-The controller's tests add 14 CPU minutes to `make test` and its Verilator
-builds about 15 to `make coverage`, where they run although its coverage is
-not yet measured. In `make mutants`, one cache mutant (m22) prints an error
-every cycle until its testbench's watchdog ends it, which took about ten
-minutes of the step's wall time.
+The simulator runs each test on one thread and keeps its compiled work in a
+cache under the run's folder (`build/regress/sim_cache`, about 1.1 GB), and
+a test that has failed stops at its twentieth error. Both mutant tables run in
+one pool, the mutants with the longest tests first, and the long proofs of
+`make formal` start first. In `make coverage` the Verilator build of the
+cache's top-level testbench is the longest chain (about 12 to 15 CPU
+minutes); one of its files, the testbench's test code as one function,
+compiles for about four CPU minutes at `-O1`, and a build wholly at `-O0`
+ran its tests three to four times slower.
 
 ## Measured results
 
@@ -148,7 +148,7 @@ make target named in its row.
 | Longest address-handshake wait across 14 commits under hit traffic | at most 16 cycles | 4 cycles (`top_commit_traffic`) | `make test` |
 | Flush of one partition with every slice idle, 1024 sets, no dirty lines, command to done | at most 1,200 cycles | 1,034 cycles (`top_maint_perf`) | `make test` |
 | Flush of a partition of four dirty ways (16,384 write-backs), 1024 sets | at most 1,200 cycles plus the write-back drain | 19,043 cycles, of which 19,026 are the drain from the first AW to the last B (`top_maint_perf`) | `make test` |
-| Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 3.003 against 3.828 lines per cycle, 0.785 (`top_maint_perf`) | `make test` |
+| Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 3.003 against 3.828 lines per cycle, 0.785 (`top_maint_perf`); on four draws of the hit lines 0.7473, 0.7499, 0.7653 and 0.7499, so the target is missed on three (`top_maint_hit_share`, known, see known issues) | `make test` |
 | Write-back rate of a flush, 16 dirty lines per set, every slot taken, 60-cycle entry hold | reported | 0.492 lines per cycle per slice, against 0.516 that the eviction buffer retires (`maint_walk_rate`) | `make test` |
 | Prefill lines per cycle, memory latency 60 to 200 cycles | reported | 0.205 (0.415 at 60 cycles, 0.147 at 200) (`top_prefill_rate`) | `make test` |
 | Lines per cycle of ports 1 to 3 with random misses while port 0 holds RREADY low | reported | 0.666, against 0.651 without the hold (`top_rready_hold`) | `make test` |
@@ -206,18 +206,19 @@ tables.
 
 | Proof | Kind | Time |
 |---|---|---|
-| Epoch commit: masks change together, from the armed shadow set, on a commit only; every request carries the mask of its address handshake | unbounded (PDR) | 29 s |
-| MSHR hazards: one MSHR per line, no second allocation, no merge after the install slot, victim guard, every merged write acknowledged once, only ports without a read target hit a replaying line | k-induction, depth 14, and BMC | 179 s and 13 s |
-| Eviction buffer: no DRAM read before B, forwarded data, same-line AW order, no retirement during a copy | unbounded (PDR), four tasks | 3 to 47 s |
-| Crossbar input queue: every request delivered once, in order, whole, through issue, commit and rewind | bounded, depth 11 | 12 s |
-| Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 17 s |
-| Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 3 s and 160 s |
-| Port request issued within 44 cycles while other ports send to its set and bank, other ports' partial writes held off its bank | k-induction, depth 20 | 19 s |
+| Epoch commit: masks change together, from the armed shadow set, on a commit only; every request carries the mask of its address handshake | unbounded (PDR) | 21 s |
+| MSHR hazards: one MSHR per line, no second allocation, no merge after the install slot, victim guard, every merged write acknowledged once, only ports without a read target hit a replaying line | k-induction, depth 14, and BMC | 116 s and 8 s |
+| Eviction buffer: no DRAM read before B, forwarded data, same-line AW order, no retirement during a copy | unbounded (PDR), four tasks | 2 to 21 s |
+| Crossbar input queue: every request delivered once, in order, whole, through issue, commit and rewind | bounded, depth 11 | 8 s |
+| Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 10 s |
+| Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 2 s and 103 s |
+| Port request issued within 44 cycles while other ports send to its set and bank, other ports' partial writes held off its bank | k-induction, depth 20 | 12 s |
 
 In the final `.ci/run`, `make mutants` killed 35 of the cache's 37 rows, and
 m18 and m35 survive and are proved equivalent (`dv/mutants/README.rst`).
-`make test` ran 152 tests of both blocks and the system test, and
-`make coverage` 117 under Verilator, without a failure.
+`make test` ran 166 tests of both blocks and the system test without a
+failure, and the one test listed as known to fail (`top_maint_hit_share`)
+failed as listed. `make coverage` ran 131 under Verilator without a failure.
 
 The protocol models (`make model`) explore 819,788 states (message
 model), 2,852,238 states (pipeline model) and 3,868,617 and 3,978,229 states
@@ -274,12 +275,6 @@ Targets missed or not fully shown:
   96 nm short of the macro edge (`syn/pnr/macro_abstracts.py`), because the
   stock abstracts put the M4 rails 24 nm from the signal pins, closer than
   the M4 spacing rule, and every route to those pins is a DRC violation.
-- With the DRAM controller in CI, `.ci/run` took 46.7 minutes and 254.5 CPU
-  minutes on eight quiet cores, over the half hour that CI aims at. On a
-  2-core machine those CPU minutes alone exceed CI's limit of 120 minutes, so
-  CI must be cut before it runs on two cores, for example by running the
-  controller's tests in the simulator only until its coverage joins, and by
-  ending the cache mutant m22 sooner.
 
 Weaknesses found and left open:
 
@@ -399,16 +394,16 @@ per four DFI clocks, given for channel A and channel B.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Sequential reads on all four ports, per-bank refresh | at least 85% | 98.7% and 98.7% (`dmc_perf_seq`) | `make test` |
-| Uniform random reads | at least 55% | 69.7% and 71.0% (`dmc_perf_random`) | `make test` |
-| Random reads and full-line writes, two to one | at least 45% | 59.9% and 60.4% (`dmc_perf_mix`) | `make test` |
-| Unloaded read to an idle bank, AR handshake to first R beat | at most 12 DFI clocks and 8 `aclk` cycles beyond RCD, RL, the burst and the PHY latency (92.1 ns here) | median 80.7 ns (`dmc_perf_latency`) | `make test` |
-| Frequency switch, DFI clocks beyond the drain, the device's waits and the PHY handshake, every ordered pair of sets | at most 200 | 18 to 178 (`dmc_switch_pairs`) | `make test` |
-| One port alone streaming reads over both channels | reported | 11.95 GB/s, 70.1% and 70.0%, against the 12.3 GB/s of its R channel (`dmc_perf_one_port`) | `make test` |
-| Uniform random reads at the 3200 set | reported | 80.4% and 82.0% (`dmc_perf_slow`) | `make test` |
-| Partial-write streams with reads waiting, one half masked and both | reported | 58.2% and 52.4% of channel A, worst read wait 530 and 615 `aclk` cycles (`dmc_perf_partial`) | `make test` |
-| Sequential reads in all-bank refresh mode | reported | 99.5% and 99.5% (`dmc_perf_allbank`) | `make test` |
-| Lines per microsecond of three ports while the fourth holds RREADY low, against without the hold | reported | 206.4 against 244.1 (`dmc_credits`) | `make test` |
-| Largest refresh debt seen, eighths of tREFI | at most 64 | 54, with MR4 at its highest rate (`dmc_mr4`) | `make test` |
+| Uniform random reads | at least 55% | 69.2% and 71.0% (`dmc_perf_random`) | `make test` |
+| Random reads and full-line writes, two to one | at least 45% | 59.6% and 60.4% (`dmc_perf_mix`) | `make test` |
+| Unloaded read to an idle bank that meets no refresh of that bank, AR handshake to first R beat | at most 12 DFI clocks and 8 `aclk` cycles beyond RCD, RL, the burst and the PHY latency (92.1 ns here) | worst 83.3 ns (32 aclk cycles) of 32 reads, 5 reads that met a refresh left out (`dmc_perf_latency`) | `make test` |
+| Frequency switch, DFI clocks beyond the drain, the device's waits and the PHY handshake, every ordered pair of sets | at most 200 | 18 to 177 (`dmc_switch_pairs`) | `make test` |
+| One port alone streaming reads over both channels | reported | 11.93 GB/s, 69.9% and 69.9%, against the 12.3 GB/s of its R channel (`dmc_perf_one_port`) | `make test` |
+| Uniform random reads at the 3200 set | reported | 79.4% and 81.1% (`dmc_perf_slow`) | `make test` |
+| Partial-write streams with reads waiting, one half masked and both | reported | 58.2% and 52.5% of channel A, worst read wait 575 and 635 `aclk` cycles (`dmc_perf_partial`) | `make test` |
+| Sequential reads in all-bank refresh mode | reported | 99.4% and 99.4% (`dmc_perf_allbank`) | `make test` |
+| Lines per microsecond of three ports while the fourth holds RREADY low, against without the hold | reported | 209.0 against 243.8 (`dmc_credits`) | `make test` |
+| Largest refresh debt seen, eighths of tREFI | at most 64 | 48 and 50 with MR4 at its highest rate (`dmc_mr4`), and 51 at the LPDDR4-800 sets with MR4 rates 6 and 7 and short ZQ and MR4 intervals (`dmc_rule_debt`, `dmc_rule_debt_hot`) | `make test` |
 | Worst setup slack at the slow corner, `core_clk` 1.875 ns, ideal clocks | at least 0 | -223.4 ps, from the scheduler's pick masks into a bank's open-row register, before buffering; the layout estimate meets the clock by 15 ps (357,121 cells, 80,925 flip-flops, total negative slack -33.4 ns over both clocks) | `make synth SYNTH_TOP=lnd_dmc` |
 | Worst setup slack at the slow corner, `aclk` 2.604 ns, ideal clocks | at least 0 | -112.9 ps, from a port's R line register through its burst pick into the per-ID slot heads | `make synth SYNTH_TOP=lnd_dmc` |
 | Worst slack of the paths between the clocks, each bounded to 1.875 ns (Gray pointer bits to 0.9375 ns) | at least 0 | `aclk` to `core_clk` +515.0 ps, `core_clk` to `aclk` +746.0 ps, Gray pointers +745.8 ps | `make synth SYNTH_TOP=lnd_dmc` |
