@@ -239,7 +239,8 @@ Targets are the specification's, at the 4266 set.
      -
    * - ``perf_latency``
      - AR handshake to first R beat of a read to an idle bank, PHY latency
-       fixed at 3 DFI clocks, median of nine
+       fixed at 3 DFI clocks, the worst of the reads that meet no REF of
+       their bank at the pins
      - ``RCD + RL + 4 + 3`` plus 12 DFI clocks and 8 ``aclk`` cycles
      -
    * - ``perf_one_port``
@@ -357,9 +358,6 @@ rule, and the channel and PHY models check the rule at the pins.
    * - ``rule_second_timeout``
      - Six read-data time-outs with recovery between them under four-port
        traffic to hot lines: every request answered
-   * - ``perf_latency``
-     - The worst unloaded read against the allowance, leaving out reads that
-       meet a REF of their bank at the pins
 
 Reset tests
 -----------
