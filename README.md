@@ -111,9 +111,10 @@ covergroups of `dv/cov` on. On the crossbar model this cut the build's CPU
 time by a fifth (185 against 230 seconds) and left every point of the RTL
 and its hit or miss unchanged.
 
-`.ci/run` was timed once on a clean clone of the commit before this README
-change, with an empty HOME, on this 8-core machine with nothing else running.
-Every step passed.
+`.ci/run` was timed once on a clean clone taken before the last changes to
+this README and the controller's test plan, which touch documents only, with
+an empty HOME, on this 8-core machine with nothing else running. Every step
+passed.
 
 | Step | 8 cores, wall min | 8 cores, CPU min |
 |---|---|---|
