@@ -113,18 +113,19 @@ and its hit or miss unchanged.
 
 `.ci/run` was timed once on a clean clone taken before the last changes to
 this README and the controller's test plan, which touch documents only, with
-an empty HOME, on this 8-core machine with nothing else running. Every step
-passed.
+an empty HOME, on this 8-core machine with nothing else running, and once
+more on two of its cores (`taskset -c 0,1`, `JOBS=2`) with nothing else
+running. Every step passed in both runs.
 
-| Step | 8 cores, wall min | 8 cores, CPU min |
-|---|---|---|
-| `make lint` | 0.7 | 1.6 |
-| `make test` | 4.0 | 31.4 |
-| `make elab` | 0.0 | 0.0 |
-| `make coverage` | 10.8 | 59.6 |
-| `make formal` | 1.9 | 6.5 |
-| `make mutants` | 1.1 | 4.7 |
-| all steps | 18.5 | 103.8 |
+| Step | 8 cores, wall min | 8 cores, CPU min | 2 cores, wall min | 2 cores, CPU min |
+|---|---|---|---|---|
+| `make lint` | 0.7 | 1.6 | 0.8 | 1.5 |
+| `make test` | 4.0 | 31.4 | 10.2 | 20.4 |
+| `make elab` | 0.0 | 0.0 | 0.0 | 0.0 |
+| `make coverage` | 10.8 | 59.6 | 27.6 | 54.8 |
+| `make formal` | 1.9 | 6.5 | 3.1 | 6.1 |
+| `make mutants` | 1.1 | 4.7 | 2.2 | 4.5 |
+| all steps | 18.5 | 103.8 | 43.9 | 87.3 |
 
 The simulator runs each test on one thread and keeps its compiled work in a
 cache under the run's folder (`build/regress/sim_cache`, about 1.1 GB), and
