@@ -507,8 +507,7 @@ says otherwise. The protocol model runs are those of ``make model``
        tRRD, tFAW and two activates to one bank.
      - high
      - The pick masks everything that the commands picked in the last two
-       clocks affect: the column bus, the bank, the activate window and the
-       port's return slots.
+       clocks affect: the column bus, the bank and the activate window.
      - ``dmc_sched`` (unit test with an independent timing checker);
        ``dmc_perf_seq`` and ``dmc_perf_random`` with the device model's
        timing checks
@@ -534,8 +533,9 @@ says otherwise. The protocol model runs are those of ``make model``
        dispatcher moves its reads into the channel queue until all 32 entries
        are port 1's. The other ports' reads to that channel stop.
      - medium
-     - At most 16 read entries of one port in a channel queue, counted at
-       dispatch.
+     - A read enters a channel queue only with a line of its port's return
+       buffer reserved (D15), so a channel queue holds at most 10 reads of
+       one port.
      - ``dmc_credits`` (rates of the other ports printed with and without the
        hold)
    * - D6
@@ -622,3 +622,19 @@ says otherwise. The protocol model runs are those of ``make model``
      - low
      - Budget corrected. tRRD and tFAW are per frequency set.
      - ``dmc_perf_random`` and ``dmc_perf_slow``
+   * - D15
+     - Port 0's master holds RREADY low, and its return buffer in channel B
+       fills. A read of port 0 to line L stays queued in channel B until a
+       slot frees. Writes of ports 1 to 3 to L, accepted after it, wait for
+       it, their reads of L wait for those writes, and their later reads of
+       the same IDs wait for those. Every port stalls until port 0 raises
+       RREADY.
+     - high
+     - A read reserves its line of the port's return buffer when the
+       dispatcher moves it into the channel queue, and waits in the port's AR
+       crossing while the buffer has no free line. Every queued read can
+       issue as the DRAM timing allows, and the pick no longer looks at
+       return slots.
+     - ``dmc_rready_shared_line`` (three seeds); the dispatcher checker's
+       reservation count and the controller check that every RD and drop
+       finds a free return line

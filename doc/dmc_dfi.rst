@@ -103,8 +103,8 @@ bits [7:0] of the first, and its value goes to the maintenance unit. A drop
 tag at the head is answered in one clock with SLVERR and data zero. At most
 one tag leaves per clock.
 
-The scheduler holds a return slot for every read and drop it sends, so the
-unit never waits to return a line.
+Every read and drop has a line of its port's return buffer, reserved since the
+read was queued, so the unit never waits to return a line.
 
 Read-data time-out
 ~~~~~~~~~~~~~~~~~~

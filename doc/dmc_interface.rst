@@ -214,10 +214,13 @@ R returns each line read as two beats with RLAST on the second, for a burst of
 two full beats. Read data the DRAM could not deliver (see Errors) returns
 SLVERR with data zero. Writes return OKAY, or SLVERR as stated under Errors.
 
-Every port can have up to 64 reads and 16 writes outstanding. A port whose
-master holds RREADY low stalls only its own reads: a channel queue holds at
-most 16 reads of one port, and each port has its own return buffer of 10
-lines in each channel.
+Every port can have up to 64 reads and 16 writes outstanding. Each port has
+its own return buffer of 10 lines in each channel. A read enters its channel
+queue only with a line of that buffer reserved for it, and it waits in the
+port's AR crossing of that channel until a line is free. A port whose master
+holds RREADY low therefore stalls only its own reads. Every read that a
+channel queue holds can issue as the DRAM timing allows, so no request of
+another port waits for the held port's master.
 
 DFI
 ---

@@ -24,7 +24,7 @@ return buffers sit behind the RAM wrapper ``lnd_ram_1r1w``.
    * - Write data buffer per channel
      - 32 lines of data and strobes, one per write entry
    * - Read entries of one port in one channel queue
-     - at most 16
+     - at most 10, one per reserved return line
    * - Return buffer per port and channel
      - 10 lines
    * - Age unit
@@ -38,16 +38,22 @@ Reads
 
 Each port has one read crossing per channel. For each channel, a round-robin
 arbiter (``lnd_arb_rr``) chooses among the ports whose crossing head is valid
-and which hold fewer than 16 reads in that channel. The chosen read is mapped
-with ``line_loc`` and written into the channel's read stage, a register in
-front of the queue, in the cycle in which the stage is empty or passes its
-read on. A port that is at its cap is left out of the arbitration, so it never
-holds up another port's reads, and its reads in the other channel go on.
+and which have a free line in their return buffer of that channel. The chosen
+read is mapped with ``line_loc`` and written into the channel's read stage, a
+register in front of the queue, in the cycle in which the stage is empty or
+passes its read on.
 
-The cap count of a port and channel rises when the dispatcher takes a read
-from the crossing and falls when the queue reports the read's retirement
-(``queue_disp_rd_retire_valid`` with its port), which it does when the read is
-issued or dropped. A read in the stage therefore counts against the cap.
+A read reserves its line of the return buffer when the dispatcher takes it
+from the crossing. The dispatcher counts the reserved lines of each port and
+channel, up by one for each read taken and down by one for each line taken
+out of the buffer, and a registered flag says whether the count is below 10.
+Every read in the stage, in the queue, on the DFI or in the buffer holds one
+line, so a port never has more than 10 reads of a channel in the queue. A
+port without a free line is left out of the arbitration, and its read waits
+in the crossing, so it holds up no other port's reads. Every queued read can
+issue whenever the DRAM timing allows, so a request that the queue orders
+behind a read never waits for the read's port to take data. The port's reads
+in the other channel go on while that channel has free lines.
 
 Writes
 ~~~~~~
@@ -94,30 +100,29 @@ Return buffers
 
 Each port has a return buffer of 10 lines in each channel. A line that the DFI
 unit returns on ``dfi_disp_ret`` goes into the buffer that ``ret.port`` selects
-in the line's channel. A channel returns at most one line per clock and the
-scheduler never issues a read without a free slot for it, so a buffer never
-overflows.
+in the line's channel. A channel returns at most one line per clock and every
+read has its line reserved, so a buffer never overflows.
 
 The port's read crossing is fed from its two buffers in turn. A line is read
 from a buffer when the output of the buffer RAM is empty or goes into the
 crossing in the same clock, so a port moves one line per clock while its
 crossing has room. The line waits in the RAM's output register while the
-crossing is full. Each line taken from a buffer pulses
-``disp_sched_slot_free[channel][port]`` one clock later, and the scheduler
-returns the slot to its count.
+crossing is full. Each line taken from a buffer frees its reservation, and the
+next read of the port in that channel can be taken one clock later.
 
 Purge after a port reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 While ``port_disp_purge_req`` of a port is high, the port's buffers are emptied
-one line per clock, the lines are dropped and their slots are freed as usual.
-No B is sent for the port, and its writes still go into the queues and are
-written, except those to a stopped channel, which are dropped as they would be
-answered SLVERR. For each port and channel the dispatcher counts the reads in flight,
-from the clock it takes a read from the crossing to the clock it takes the
-read's line from the return buffer. Every read it dispatches comes back as
-exactly one line (data, a dropped read or a time-out), so a count of zero
-means that no read of the port is left anywhere on the core side.
+one line per clock, the lines are dropped and their reservations are freed as
+usual. No B is sent for the port, and its writes still go into the queues and
+are written, except those to a stopped channel, which are dropped as they
+would be answered SLVERR. The reserved lines of a port and channel count its
+reads from the clock the dispatcher takes a read from the crossing to the
+clock it takes the read's line from the return buffer. Every read it
+dispatches comes back as exactly one line (data, a dropped read or a
+time-out), so a count of zero means that no read of the port is left anywhere
+on the core side.
 ``disp_port_purge_done`` is registered and is high while the request is high,
 both counts of the port are zero, neither of its read crossings nor its write
 crossing has a valid head, and no write of the port is in a stage.
@@ -229,8 +234,7 @@ Issue reports
    * - Report
      - Effect
    * - Read with ``last``
-     - The entry leaves. ``queue_disp_rd_retire_valid`` pulses one clock later
-       with the read's port
+     - The entry leaves
    * - Write without ``last``
      - The half ``half`` becomes ``HalfNone``
    * - Write with ``last``
@@ -267,17 +271,20 @@ Three checkers hold the rules of this note as concurrent assertions.
        comes without one. A RD or a write command goes only to a ready entry,
        with the entry's line, buffer slot, half and last flag. A drop may
        answer a read that still waits for a write, because a stopped channel
-       answers every queued read
+       answers every queued read. Every RD and drop finds a free line in its
+       port's return buffer, counting the lines held from each RD or drop to
+       the line's removal from the buffer
    * - ``lnd_dmc_dispatch_chk``
      - ``lnd_dmc_dispatch``
-     - The cap and in-flight counts stay within 16 and 26 and never go below
-       zero. No return buffer is written when full or popped when empty. B
-       and R go only into crossings with room and R holds its line until it
-       is taken. Each write gets one B, in order, and a write to a stopped
-       channel gets SLVERR at once. A staged write of a stopped channel is
-       never offered to the queue and leaves with SLVERR once its B crossing
-       has room. Every popped line frees one slot, and a purge is done only
-       with nothing of the port left
+     - The reserved lines of each port and channel equal the reads taken less
+       the lines popped, stay within 10, include every line in the buffer,
+       and a read is taken only with a free line. No return buffer is written
+       when full or popped when empty. B and R go only into crossings with
+       room and R holds its line until it is taken. Each write gets one B, in
+       order, and a write to a stopped channel gets SLVERR at once. A staged
+       write of a stopped channel is never offered to the queue and leaves
+       with SLVERR once its B crossing has room. A purge is done only with
+       nothing of the port left
 
 Three unit testbenches in ``dv/dmc/queue`` drive the units alone. Each runs in
 the simulator and in Verilator, with its file list and the testbench's name as
@@ -303,10 +310,14 @@ of traffic.
 ``tb_dmc_dispatch`` feeds the crossings of all four ports and stands in for the
 queues, the schedulers, the DFI units and the far sides of the read and B
 crossings. Its model maps every address by the table of the interface
-specification and follows each read to its line and each write to its B. The
-phases hold one port at its read cap and one port's B crossing full while the
-other ports must still move work, stop one channel's queues, stop each
-channel for writes, and purge two ports with lines still in their buffers.
+specification and follows each read to its line and each write to its B, and
+it checks at each read taken that the port has a free line in that channel.
+One phase holds one port's read crossing, and the port must end with exactly
+21 reads taken and not delivered (10 lines in each buffer and the line
+waiting at the crossing). Another holds one port's B crossing full. In both
+the other ports must still move work. Other phases stop one channel's
+queues, stop each channel for writes, and purge two ports with lines still in
+their buffers.
 One phase holds channel 0's queue full while a write of port 1 waits in its
 stage with a write to channel 1 behind it, then stops channel 0 and expects
 the staged write answered SLVERR and both writes answered within 100 cycles.

@@ -69,12 +69,9 @@ bank, the column bus or the activate window. A rule shorter than that costs
 nothing at the 4266 set, where a BL32 access holds the data bus for 4 clocks,
 and it slows a stream of BL16 halves only.
 
-A read takes a return slot of its port when it is picked. The scheduler keeps
-one credit count per port, starting at 10 and given back by each pulse of
-``disp_sched_slot_free``. Its registered flags say whether one and whether two
-credits are left, and a port whose read sits in the issue stage needs two, so
-no port is ever given more reads than it has slots. A CmdDrop takes a slot like
-a read.
+The scheduler does not count return lines. The dispatcher reserves a line of
+the port's return buffer for every read before the read is queued, so a read
+or CmdDrop can be picked whether or not its port takes its read data.
 
 Bank state and timers
 ---------------------
@@ -183,11 +180,7 @@ Queue work
 An entry can go only when the queue shows it ``valid`` and ``ready``. Its
 column command needs ``row_hit`` and the bank's open state. A precharge for an
 entry that misses the open row waits while a ready entry of the same direction
-hits that row, unless the entry is forced. A read needs a free return slot of
-its port for each of its commands. A read whose port has no free slot counts
-neither as ready work for the direction nor as a row hit that keeps a bank
-open, so a port whose master stops taking read data stalls only its own
-reads.
+hits that row, unless the entry is forced.
 
 The direction (reads or writes) changes on these conditions, evaluated every
 clock with registered compares:
@@ -215,9 +208,7 @@ write, taking turns between the two when both exist. The forced entry sets the
 direction and holds it, over every rule above, until its last command is
 reported. Its commands go ahead of all other queue work, and no other entry
 may use its bank meanwhile. Only ready entries are forced, so a forced write
-never waits for a read that the forced direction keeps out. A read is forced
-only while its port has a free slot, and a forced read whose port has had none
-for 63 clocks gives up its turn.
+never waits for a read that the forced direction keeps out.
 
 Writes are sent as follows, one command per pick:
 
@@ -246,8 +237,7 @@ Stopped channel
 ~~~~~~~~~~~~~~~
 
 While ``dfi_stopped`` is high no command is picked for a queue entry. Instead,
-the oldest queued read whose port has a free slot is answered with CmdDrop,
-whatever its hazards. A read still masked by one of the last two picks (its
+the oldest queued read is answered with CmdDrop, whatever its hazards. A read still masked by one of the last two picks (its
 ACT picked as the channel stopped) is not in the drop set, so a younger read of
 its port and ID waits for it, which keeps the order of each port and ID. A read
 that was already picked when the channel stopped goes out as CmdDrop too. Writes
@@ -264,15 +254,13 @@ where
 .. code-block:: text
 
    W       = 8 (A + 1) + 64 T_serve
-   T_serve = T_pre + T_act + T_col + T_slot + 9
+   T_serve = T_pre + T_act + T_col + 9
    T_pre   = max(RAS, RTP, WR_PRE, 3)
    T_act   = max(RP_PB, RP_AB, RC, RFC_PB, 3) + max(RRD, FAW, 3)
    T_col   = max(RCD, 3) + max(2 CCD, RTW, WTR, 3) + max(CCD, CCDMW, 3)
 
-``T_slot`` is, for a read, the longest time from a read command of its port to
-the pulse that returns its slot, and 0 for a write. The bound assumes that the
-ports take their read data, so that slots come back within ``T_slot``. It holds
-in Normal operation with ``seq_sched_hold`` low and the channel not stopped.
+The bound holds in Normal operation with ``seq_sched_hold`` low and the
+channel not stopped, whether or not the ports take their read data.
 Each maintenance or sequencer command issued during the wait adds its own time
 to it.
 
@@ -284,13 +272,12 @@ entries of the entry's own direction and 32 of the other are forced before it.
 A forced entry has its bank to itself and goes ahead of all other queue work,
 so it needs at most a precharge (``T_pre``), an activate after the bank and
 activate window timers (``T_act``), and one or two column commands after
-``RCD`` and the column spacing (``T_col``), each with the pipeline's 3 clocks,
-plus a free return slot for a read.
+``RCD`` and the column spacing (``T_col``), each with the pipeline's 3 clocks.
 
 At the 4266 set of the testbench (``RAS`` 23, ``RC`` 32, ``RFC_PB`` 75, ``FAW``
-22, ``RCD`` 10, ``WTR`` 15, ``CCDMW`` 8) with ``A`` = 8 and slots back within
-40 clocks, ``W`` is 13,000 DFI clocks. The longest wait measured in the
-testbench's saturated random traffic at that set was about 1,100 clocks.
+22, ``RCD`` 10, ``WTR`` 15, ``CCDMW`` 8) with ``A`` = 8, ``W`` is 10,440 DFI
+clocks. The longest wait measured in the testbench's saturated random traffic
+at that set was about 1,000 clocks.
 
 Note that a small ``AGE_LIMIT`` costs bandwidth. When most queued entries are
 aged, the forced entries take turns between reads and writes one at a time and
@@ -328,20 +315,21 @@ The unit testbench (``dv/dmc/sched/tb_dmc_sched.sv``) feeds the scheduler from
 a behavioural stand-in of the channel queue. The stand-in keeps its entries
 with their hazards against older entries of the same line (and of the same
 port and ID for reads), clears a hazard when the entry depended on sends its
-last command, and registers the view as the queue does. It returns read slots
-20 to 40 clocks after each read, and stand-ins of the maintenance unit and the
-sequencer hold their requests until the acknowledge.
+last command, and registers the view as the queue does. Like the dispatcher,
+it queues a read only while the read's port holds fewer than 10 return lines
+(its queued reads and the issued reads whose line it has not taken), and each
+port takes the line of a read 20 to 40 clocks after the read. Stand-ins of the
+maintenance unit and the sequencer hold their requests until the acknowledge.
 
 An independent checker in the testbench keeps the time of every command and
 checks every rule of the specification's timing table, the bank state each
 command needs, the command and fields of every issue report, the write forms
-above, the order of reads of one port and ID, the return slots and the event
-pulses. The bound checker (``lnd_dmc_sched_chk``, bound by
+above, the order of reads of one port and ID, the return lines of each port
+and the event pulses. The bound checker (``lnd_dmc_sched_chk``, bound by
 ``lnd_dmc_sched_bind``) checks the same timing rules from its own timestamps,
 one command per clock, acknowledges only with their command, nothing but
-sequencer requests picked while held, credits that stay between zero and 10,
-and a forced entry held with its direction until its last command is
-reported.
+sequencer requests picked while held, and a forced entry held with its
+direction until its last command is reported.
 
 The run covers random traffic with maintenance at the 4266 set, a slow set and
 four random sets (every field between 1 and a few times its usual value,
@@ -350,28 +338,28 @@ sets, an urgent write below the low watermark under reads that are always
 ready, back-to-back row hits and activates, partial writes, a stopped channel,
 the sequencer's commands with hold and power-down, maintenance requests of
 every kind raised while held, MRW, ZQCAL and SRE straight after the precharge
-of open pages, idle closes, and a port that keeps its return slots while the
-other ports and the writes go on. It prints these figures for information:
+of open pages, idle closes, and a port that takes no read data while its
+queued reads, the other ports and the writes go on and the queues drain. It
+prints these figures for information (seeds 1 to 5):
 
 .. list-table::
    :header-rows: 1
 
-   * - Traffic, 4 ports, slots back in 20 to 30 clocks
+   * - Traffic, 4 ports, lines taken 20 to 30 clocks after the read
      - Data-bus use
    * - Sequential row-hit reads, 4266 set, no refresh
      - 100% of peak
    * - Uniform random reads over 8 banks, 4266 set
-     - 68% to 69% of peak
+     - 68% to 70% of peak
    * - Uniform random reads, slow set
-     - 99.7% of peak
+     - 99.8% of peak
    * - Random reads and full-line writes, two to one, 4266 set,
        ``AGE_LIMIT`` 64
-     - 49% to 51% of peak
+     - 47% to 52% of peak
 
 Synthesis of ``lnd_dmc_sched`` alone at the ASAP7 slow corner with a 1.875 ns
 clock, inputs arriving 150 ps after the edge and outputs needed 375 ps before
-it, meets timing with 43 ps to spare (about 18,700 cells and 2,660 square
-micrometres). The longest paths run from a maintenance request or from the
-masks of the last pick through the choice to the open row of a bank, at 31 to
-36 cells, so the pick is deeper than 13 gate levels and is the first place to
-cut if the layout falls short.
+it, meets timing with 14 ps to spare (about 20,200 cells and 2,890 square
+micrometres). The longest paths run from the queue's view through the choice
+to the open row of a bank, at about 32 cells, so the pick is deeper than 13
+gate levels and is the first place to cut if the layout falls short.

@@ -152,8 +152,6 @@ module lnd_dmc
   wr_entry_t [NumChannels-1:0] disp_queue_wr;
   wdb_line_t [NumChannels-1:0] disp_queue_wdb;
   logic [NumChannels-1:0] queue_disp_wr_ready;
-  logic [NumChannels-1:0] queue_disp_rd_retire_valid;
-  port_idx_t [NumChannels-1:0] queue_disp_rd_retire_port;
   logic disp_seq_pending;
 
   // Queues and schedulers
@@ -176,10 +174,9 @@ module lnd_dmc
   logic [NumChannels-1:0] dfi_queue_wdb_release_valid;
   write_idx_t [NumChannels-1:0] dfi_queue_wdb_release_index;
 
-  // Return buffers and slots
+  // Returned lines
   logic [NumChannels-1:0] dfi_disp_ret_valid;
   ret_line_t [NumChannels-1:0] dfi_disp_ret;
-  logic [NumChannels-1:0][NumPorts-1:0] disp_sched_slot_free;
 
   // Scheduler to DFI, maintenance and sequencer
   logic [NumChannels-1:0] sched_dfi_cmd_valid;
@@ -493,37 +490,34 @@ module lnd_dmc
 
   // Dispatcher and return buffers
   lnd_dmc_dispatch u_dispatch (
-      .clk                       (core_clk),
-      .rst_n                     (core_rst_n_sync),
-      .cfg_row17                 (regs_cfg.row17),
-      .xing_disp_ar_valid        (xing_disp_ar_valid),
-      .xing_disp_ar              (xing_disp_ar),
-      .disp_xing_ar_ready        (disp_xing_ar_ready),
-      .xing_disp_wr_valid        (xing_disp_wr_valid),
-      .xing_disp_wr              (xing_disp_wr),
-      .disp_xing_wr_ready        (disp_xing_wr_ready),
-      .disp_xing_rd_valid        (disp_xing_rd_valid),
-      .disp_xing_rd              (disp_xing_rd),
-      .xing_disp_rd_ready        (xing_disp_rd_ready),
-      .disp_xing_b_valid         (disp_xing_b_valid),
-      .disp_xing_b               (disp_xing_b),
-      .xing_disp_b_ready         (xing_disp_b_ready),
-      .port_disp_purge_req       (port_disp_purge_req_sync),
-      .disp_port_purge_done      (disp_port_purge_done),
-      .disp_queue_rd_valid       (disp_queue_rd_valid),
-      .disp_queue_rd             (disp_queue_rd),
-      .queue_disp_rd_ready       (queue_disp_rd_ready),
-      .disp_queue_wr_valid       (disp_queue_wr_valid),
-      .disp_queue_wr             (disp_queue_wr),
-      .disp_queue_wdb            (disp_queue_wdb),
-      .queue_disp_wr_ready       (queue_disp_wr_ready),
-      .queue_disp_rd_retire_valid(queue_disp_rd_retire_valid),
-      .queue_disp_rd_retire_port (queue_disp_rd_retire_port),
-      .dfi_stopped               (dfi_stopped),
-      .dfi_disp_ret_valid        (dfi_disp_ret_valid),
-      .dfi_disp_ret              (dfi_disp_ret),
-      .disp_sched_slot_free      (disp_sched_slot_free),
-      .disp_seq_pending          (disp_seq_pending)
+      .clk                 (core_clk),
+      .rst_n               (core_rst_n_sync),
+      .cfg_row17           (regs_cfg.row17),
+      .xing_disp_ar_valid  (xing_disp_ar_valid),
+      .xing_disp_ar        (xing_disp_ar),
+      .disp_xing_ar_ready  (disp_xing_ar_ready),
+      .xing_disp_wr_valid  (xing_disp_wr_valid),
+      .xing_disp_wr        (xing_disp_wr),
+      .disp_xing_wr_ready  (disp_xing_wr_ready),
+      .disp_xing_rd_valid  (disp_xing_rd_valid),
+      .disp_xing_rd        (disp_xing_rd),
+      .xing_disp_rd_ready  (xing_disp_rd_ready),
+      .disp_xing_b_valid   (disp_xing_b_valid),
+      .disp_xing_b         (disp_xing_b),
+      .xing_disp_b_ready   (xing_disp_b_ready),
+      .port_disp_purge_req (port_disp_purge_req_sync),
+      .disp_port_purge_done(disp_port_purge_done),
+      .disp_queue_rd_valid (disp_queue_rd_valid),
+      .disp_queue_rd       (disp_queue_rd),
+      .queue_disp_rd_ready (queue_disp_rd_ready),
+      .disp_queue_wr_valid (disp_queue_wr_valid),
+      .disp_queue_wr       (disp_queue_wr),
+      .disp_queue_wdb      (disp_queue_wdb),
+      .queue_disp_wr_ready (queue_disp_wr_ready),
+      .dfi_stopped         (dfi_stopped),
+      .dfi_disp_ret_valid  (dfi_disp_ret_valid),
+      .dfi_disp_ret        (dfi_disp_ret),
+      .disp_seq_pending    (disp_seq_pending)
   );
 
   // Channels
@@ -541,8 +535,6 @@ module lnd_dmc
         .disp_queue_wr              (disp_queue_wr[chan]),
         .disp_queue_wdb             (disp_queue_wdb[chan]),
         .queue_disp_wr_ready        (queue_disp_wr_ready[chan]),
-        .queue_disp_rd_retire_valid (queue_disp_rd_retire_valid[chan]),
-        .queue_disp_rd_retire_port  (queue_disp_rd_retire_port[chan]),
         .queue_sched_rd_view        (queue_sched_rd_view[chan]),
         .queue_sched_wr_view        (queue_sched_wr_view[chan]),
         .queue_sched_rd_older       (queue_sched_rd_older[chan]),
@@ -578,7 +570,6 @@ module lnd_dmc
         .sched_queue_issue       (sched_queue_issue[chan]),
         .sched_queue_bank_open   (sched_queue_bank_open[chan]),
         .sched_queue_bank_row    (sched_queue_bank_row[chan]),
-        .disp_sched_slot_free    (disp_sched_slot_free[chan]),
         .maint_sched_req_valid   (maint_sched_req_valid[chan]),
         .maint_sched_req         (maint_sched_req[chan]),
         .sched_maint_req_ack     (sched_maint_req_ack[chan]),

@@ -30,67 +30,59 @@ module lnd_dmc_dispatch
     output wr_entry_t [NumChannels-1:0]                  disp_queue_wr,
     output wdb_line_t [NumChannels-1:0]                  disp_queue_wdb,
     input  logic      [NumChannels-1:0]                  queue_disp_wr_ready,
-    input  logic      [NumChannels-1:0]                  queue_disp_rd_retire_valid,
-    input  port_idx_t [NumChannels-1:0]                  queue_disp_rd_retire_port,
     // Channel status and returned lines
     input  logic      [NumChannels-1:0]                  dfi_stopped,
     input  logic      [NumChannels-1:0]                  dfi_disp_ret_valid,
     input  ret_line_t [NumChannels-1:0]                  dfi_disp_ret,
-    output logic      [NumChannels-1:0][   NumPorts-1:0] disp_sched_slot_free,
     output logic                                         disp_seq_pending
 );
 
-  localparam int CapCountWidth = $clog2(PortReadCap + 1);
-  localparam int FlightWidth = $clog2(PortReadCap + ReturnSlots + 1);
   localparam int HalfStrbBits = LineBytes / 2;
 
-  typedef logic [CapCountWidth-1:0] cap_count_t;
-  typedef logic [FlightWidth-1:0] flight_t;
+  typedef logic [ReturnCountWidth-1:0] reserved_t;
   typedef logic [HalfStrbBits-1:0] half_strb_t;
 
   // Read stage of each channel
-  logic       [NumChannels-1:0][   NumPorts-1:0]                       rd_req;
-  logic       [NumChannels-1:0][   NumPorts-1:0]                       rd_gnt;
-  logic       [NumChannels-1:0][   NumPorts-1:0]                       rd_take;
-  logic       [NumChannels-1:0]                                        rd_stage_free;
-  logic       [NumChannels-1:0]                                        rd_stage_valid_q;
-  rd_entry_t  [NumChannels-1:0]                                        rd_stage_q;
-  rd_entry_t  [NumChannels-1:0]                                        rd_stage_next;
+  logic      [NumChannels-1:0][   NumPorts-1:0]                       rd_req;
+  logic      [NumChannels-1:0][   NumPorts-1:0]                       rd_gnt;
+  logic      [NumChannels-1:0][   NumPorts-1:0]                       rd_take;
+  logic      [NumChannels-1:0]                                        rd_stage_free;
+  logic      [NumChannels-1:0]                                        rd_stage_valid_q;
+  rd_entry_t [NumChannels-1:0]                                        rd_stage_q;
+  rd_entry_t [NumChannels-1:0]                                        rd_stage_next;
 
   // Write stage of each channel
-  logic       [NumChannels-1:0][   NumPorts-1:0]                       wr_req;
-  logic       [NumChannels-1:0][   NumPorts-1:0]                       wr_gnt;
-  logic       [NumChannels-1:0][   NumPorts-1:0]                       wr_take;
-  logic       [NumChannels-1:0]                                        wr_stage_free;
-  logic       [NumChannels-1:0]                                        wr_stage_valid_q;
-  wr_entry_t  [NumChannels-1:0]                                        wr_stage_q;
-  wdb_line_t  [NumChannels-1:0]                                        wr_stage_wdb_q;
-  wr_entry_t  [NumChannels-1:0]                                        wr_stage_next;
-  wdb_line_t  [NumChannels-1:0]                                        wr_stage_wdb_next;
-  logic       [NumChannels-1:0]                                        wr_stage_b_ok;
-  logic       [NumChannels-1:0]                                        wr_stage_move;
+  logic      [NumChannels-1:0][   NumPorts-1:0]                       wr_req;
+  logic      [NumChannels-1:0][   NumPorts-1:0]                       wr_gnt;
+  logic      [NumChannels-1:0][   NumPorts-1:0]                       wr_take;
+  logic      [NumChannels-1:0]                                        wr_stage_free;
+  logic      [NumChannels-1:0]                                        wr_stage_valid_q;
+  wr_entry_t [NumChannels-1:0]                                        wr_stage_q;
+  wdb_line_t [NumChannels-1:0]                                        wr_stage_wdb_q;
+  wr_entry_t [NumChannels-1:0]                                        wr_stage_next;
+  wdb_line_t [NumChannels-1:0]                                        wr_stage_wdb_next;
+  logic      [NumChannels-1:0]                                        wr_stage_b_ok;
+  logic      [NumChannels-1:0]                                        wr_stage_move;
 
   // Write heads of the ports
-  logic       [   NumPorts-1:0]                                        wr_pending;
-  logic       [   NumPorts-1:0]                                        wr_b_ok;
-  logic       [   NumPorts-1:0]                                        wr_no_line;
-  logic       [   NumPorts-1:0]                                        wr_direct;
-  logic       [   NumPorts-1:0]                                        b_from_stage;
-  wr_resp_t   [   NumPorts-1:0]                                        b_resp;
+  logic      [   NumPorts-1:0]                                        wr_pending;
+  logic      [   NumPorts-1:0]                                        wr_b_ok;
+  logic      [   NumPorts-1:0]                                        wr_no_line;
+  logic      [   NumPorts-1:0]                                        wr_direct;
+  logic      [   NumPorts-1:0]                                        b_from_stage;
+  wr_resp_t  [   NumPorts-1:0]                                        b_resp;
 
-  // Read accounting per port and channel
-  cap_count_t [   NumPorts-1:0][NumChannels-1:0]                       cap_count_q;
-  flight_t    [   NumPorts-1:0][NumChannels-1:0]                       flight_q;
-  logic       [   NumPorts-1:0][NumChannels-1:0]                       retire;
-  logic       [   NumPorts-1:0][NumChannels-1:0]                       pop;
-  logic       [   NumPorts-1:0][NumChannels-1:0]                       slot_free;
-  logic       [   NumPorts-1:0][NumChannels-1:0]                       ret_valid;
+  // Return buffer lines reserved per port and channel
+  reserved_t [   NumPorts-1:0][NumChannels-1:0]                       reserved_q;
+  logic      [   NumPorts-1:0][NumChannels-1:0]                       room_q;
+  logic      [   NumPorts-1:0][NumChannels-1:0]                       pop;
+  logic      [   NumPorts-1:0][NumChannels-1:0]                       ret_valid;
   // verilator lint_off UNUSEDSIGNAL
   // The buffer fill levels are read only by the bound checker
-  logic       [   NumPorts-1:0][NumChannels-1:0][ReturnCountWidth-1:0] ret_count;
+  logic      [   NumPorts-1:0][NumChannels-1:0][ReturnCountWidth-1:0] ret_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [   NumPorts-1:0]                                        purge_done_q;
-  logic                                                                pending_q;
+  logic      [   NumPorts-1:0]                                        purge_done_q;
+  logic                                                               pending_q;
 
   function automatic port_idx_t encode_port(logic [NumPorts-1:0] onehot);
     port_idx_t port;
@@ -113,13 +105,14 @@ module lnd_dmc_dispatch
     return HalfNone;
   endfunction
 
-  // Reads: round-robin over the ports whose head is under the cap
+  // Reads: round-robin over the ports whose head has a free line in its return buffer. A read
+  // reserves its line here, so that every queued read can issue and no other request waits
+  // for a port that takes no read data.
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_rd
     assign rd_stage_free[chan] = !rd_stage_valid_q[chan] || queue_disp_rd_ready[chan];
 
     for (genvar port = 0; port < NumPorts; port++) begin : g_req
-      assign rd_req[chan][port] = xing_disp_ar_valid[port][chan] &&
-          (cap_count_q[port][chan] < cap_count_t'(PortReadCap));
+      assign rd_req[chan][port] = xing_disp_ar_valid[port][chan] && room_q[port][chan];
       assign rd_take[chan][port] = rd_gnt[chan][port] && rd_stage_free[chan];
       assign disp_xing_ar_ready[port][chan] = rd_take[chan][port];
     end
@@ -284,33 +277,32 @@ module lnd_dmc_dispatch
 
   assign disp_xing_b = b_resp;
 
-  // Read cap and in-flight counts
+  // Route returned lines to their port
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
       for (int chan = 0; chan < NumChannels; chan++) begin
-        retire[port][chan] = queue_disp_rd_retire_valid[chan] &&
-            (queue_disp_rd_retire_port[chan] == port_idx_t'(port));
         ret_valid[port][chan] = dfi_disp_ret_valid[chan] &&
             (dfi_disp_ret[chan].port == port_idx_t'(port));
       end
     end
   end
 
+  // Count reserved lines from the take to the pop of the line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cap_count_q <= '0;
-      flight_q    <= '0;
+      reserved_q <= '0;
+      room_q <= '1;
     end else begin
       for (int port = 0; port < NumPorts; port++) begin
         for (int chan = 0; chan < NumChannels; chan++) begin
-          if (rd_take[chan][port] != retire[port][chan]) begin
-            cap_count_q[port][chan] <= rd_take[chan][port] ? cap_count_q[port][chan] + 1'b1 :
-                cap_count_q[port][chan] - 1'b1;
+          automatic reserved_t reserved = reserved_q[port][chan];
+          if (rd_take[chan][port] && !pop[port][chan]) begin
+            reserved = reserved + 1'b1;
+          end else if (!rd_take[chan][port] && pop[port][chan]) begin
+            reserved = reserved - 1'b1;
           end
-          if (rd_take[chan][port] != pop[port][chan]) begin
-            flight_q[port][chan] <= rd_take[chan][port] ? flight_q[port][chan] + 1'b1 :
-                flight_q[port][chan] - 1'b1;
-          end
+          reserved_q[port][chan] <= reserved;
+          room_q[port][chan]     <= reserved < reserved_t'(ReturnSlots);
         end
       end
     end
@@ -322,7 +314,6 @@ module lnd_dmc_dispatch
 
     for (genvar chan = 0; chan < NumChannels; chan++) begin : g_line
       assign ret_line[chan] = dfi_disp_ret[chan].line;
-      assign disp_sched_slot_free[chan][port] = slot_free[port][chan];
     end
 
     lnd_dmc_dispatch_ret u_ret (
@@ -335,7 +326,6 @@ module lnd_dmc_dispatch
         .rd_line  (disp_xing_rd[port]),
         .rd_ready (xing_disp_rd_ready[port]),
         .pop      (pop[port]),
-        .slot_free(slot_free[port]),
         .count    (ret_count[port])
     );
   end
@@ -347,7 +337,7 @@ module lnd_dmc_dispatch
       pending_q    <= 1'b0;
     end else begin
       for (int port = 0; port < NumPorts; port++) begin
-        purge_done_q[port] <= port_disp_purge_req[port] && (flight_q[port] == '0) &&
+        purge_done_q[port] <= port_disp_purge_req[port] && (reserved_q[port] == '0) &&
             !(|xing_disp_ar_valid[port]) && !xing_disp_wr_valid[port] && !wr_pending[port];
       end
       pending_q <= (|xing_disp_ar_valid) || (|xing_disp_wr_valid) || (|rd_stage_valid_q) ||

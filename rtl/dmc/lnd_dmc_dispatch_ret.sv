@@ -15,7 +15,6 @@ module lnd_dmc_dispatch_ret
     input  logic                                             rd_ready,
     // Lines taken out of each buffer
     output logic     [NumChannels-1:0]                       pop,
-    output logic     [NumChannels-1:0]                       slot_free,
     output logic     [NumChannels-1:0][ReturnCountWidth-1:0] count
 );
 
@@ -32,7 +31,6 @@ module lnd_dmc_dispatch_ret
   logic      [NumChannels-1:0] has_line;
   logic      [NumChannels-1:0] choice;
   logic      [NumChannels-1:0] read;
-  logic      [NumChannels-1:0] slot_free_q;
   logic                        take;
   logic                        out_valid_q;
   chan_idx_t                   out_chan_q;
@@ -66,7 +64,6 @@ module lnd_dmc_dispatch_ret
       wr_ptr_q    <= '0;
       rd_ptr_q    <= '0;
       count_q     <= '0;
-      slot_free_q <= '0;
       last_chan_q <= '0;
     end else begin
       for (int chan = 0; chan < NumChannels; chan++) begin
@@ -80,7 +77,6 @@ module lnd_dmc_dispatch_ret
           count_q[chan] <= ret_valid[chan] ? count_q[chan] + 1'b1 : count_q[chan] - 1'b1;
         end
       end
-      slot_free_q <= pop;
       if (|pop) begin
         last_chan_q <= pop[1];
       end
@@ -117,9 +113,8 @@ module lnd_dmc_dispatch_ret
     );
   end
 
-  assign rd_valid  = out_valid_q && !purge;
-  assign rd_line   = buffer_data[out_chan_q];
-  assign slot_free = slot_free_q;
-  assign count     = count_q;
+  assign rd_valid = out_valid_q && !purge;
+  assign rd_line  = buffer_data[out_chan_q];
+  assign count    = count_q;
 
 endmodule

@@ -54,7 +54,6 @@ package lnd_dmc_pkg;
   localparam int WriteQueueDepth = 32;
   localparam int ReadIdxWidth = $clog2(ReadQueueDepth);
   localparam int WriteIdxWidth = $clog2(WriteQueueDepth);
-  localparam int PortReadCap = 16;
   localparam int ReturnSlots = 10;
   localparam int ReturnCountWidth = $clog2(ReturnSlots + 1);
   localparam int OutstandingReadTags = 32;

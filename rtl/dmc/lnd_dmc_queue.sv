@@ -16,8 +16,6 @@ module lnd_dmc_queue
     input  wr_entry_t                                             disp_queue_wr,
     input  wdb_line_t                                             disp_queue_wdb,
     output logic                                                  queue_disp_wr_ready,
-    output logic                                                  queue_disp_rd_retire_valid,
-    output port_idx_t                                             queue_disp_rd_retire_port,
     // View and issue reports of the scheduler
     output q_view_t    [ ReadQueueDepth-1:0]                      queue_sched_rd_view,
     output q_view_t    [WriteQueueDepth-1:0]                      queue_sched_wr_view,
@@ -120,8 +118,6 @@ module lnd_dmc_queue
   logic                             wr_count_down;
   logic                             empty_q;
   logic                             unused_channel;
-  logic                             retire_valid_q;
-  port_idx_t                        retire_port_q;
 
   // Lowest set bit, with a log-depth prefix instead of an adder
   function automatic rd_vec_t lowest_rd(rd_vec_t vec);
@@ -383,7 +379,7 @@ module lnd_dmc_queue
     end
   end
 
-  // Counts, empty and read retirement
+  // Counts and empty
   assign rd_count_up   = rd_alloc;
   assign rd_count_down = |rd_leave;
   assign wr_count_up   = wr_alloc;
@@ -391,11 +387,9 @@ module lnd_dmc_queue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_count_q     <= '0;
-      wr_count_q     <= '0;
-      empty_q        <= 1'b1;
-      retire_valid_q <= 1'b0;
-      retire_port_q  <= '0;
+      rd_count_q <= '0;
+      wr_count_q <= '0;
+      empty_q    <= 1'b1;
     end else begin
       if (rd_count_up != rd_count_down) begin
         rd_count_q <= rd_count_up ? rd_count_q + 1'b1 : rd_count_q - 1'b1;
@@ -403,11 +397,7 @@ module lnd_dmc_queue
       if (wr_count_up != wr_count_down) begin
         wr_count_q <= wr_count_up ? wr_count_q + 1'b1 : wr_count_q - 1'b1;
       end
-      empty_q        <= !(|rd_valid_next) && !(|wr_busy_next);
-      retire_valid_q <= |rd_leave;
-      if (|rd_leave) begin
-        retire_port_q <= rd_entry_q[sched_queue_issue.index].port;
-      end
+      empty_q <= !(|rd_valid_next) && !(|wr_busy_next);
     end
   end
 
@@ -474,12 +464,10 @@ module lnd_dmc_queue
     end
   end
 
-  assign queue_disp_rd_ready        = rd_space_q;
-  assign queue_disp_wr_ready        = wr_space_q;
-  assign queue_disp_rd_retire_valid = retire_valid_q;
-  assign queue_disp_rd_retire_port  = retire_port_q;
-  assign queue_sched_rd_count       = rd_count_q;
-  assign queue_sched_wr_count       = wr_count_q;
-  assign queue_seq_empty            = empty_q;
+  assign queue_disp_rd_ready  = rd_space_q;
+  assign queue_disp_wr_ready  = wr_space_q;
+  assign queue_sched_rd_count = rd_count_q;
+  assign queue_sched_wr_count = wr_count_q;
+  assign queue_seq_empty      = empty_q;
 
 endmodule

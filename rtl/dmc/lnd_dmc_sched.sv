@@ -20,7 +20,6 @@ module lnd_dmc_sched
     output q_issue_t                                               sched_queue_issue,
     output logic        [       NumBanks-1:0]                      sched_queue_bank_open,
     output row_t        [       NumBanks-1:0]                      sched_queue_bank_row,
-    input  logic        [       NumPorts-1:0]                      disp_sched_slot_free,
     input  logic                                                   maint_sched_req_valid,
     input  mnt_req_t                                               maint_sched_req,
     output logic                                                   sched_maint_req_ack,
@@ -42,9 +41,6 @@ module lnd_dmc_sched
   localparam timer_t Lag = timer_t'(PickLag);
   localparam logic [TimerWidth:0] WideLag = (TimerWidth + 1)'(PickLag);
   localparam logic [LongTimerWidth-1:0] LongLag = LongTimerWidth'(PickLag);
-  localparam logic [ReturnCountWidth-1:0] FullCredit = ReturnCountWidth'(ReturnSlots);
-  localparam logic [ReturnCountWidth-1:0] OneCredit = 1;
-  localparam logic [ReturnCountWidth-1:0] TwoCredits = 2;
 
   timer_loads_t loads_q;
   logic [NumBanks-1:0] bank_open;
@@ -77,10 +73,6 @@ module lnd_dmc_sched
   logic dir_write;
   logic force_active;
   logic force_write;
-  // verilator lint_off UNUSEDSIGNAL
-  // Read only by the bound checker
-  logic force_yield;
-  // verilator lint_on UNUSEDSIGNAL
   entry_vec_t force_rd;
   entry_vec_t force_wr;
   logic [NumBanks-1:0] force_bank;
@@ -90,11 +82,6 @@ module lnd_dmc_sched
   pick_mask_t mask_last_q;
   pick_mask_t mask_prev_q;
   logic cke_low_q;
-  logic [NumPorts-1:0][ReturnCountWidth-1:0] credit_q;
-  logic [NumPorts-1:0] credit_one_q;
-  logic [NumPorts-1:0] credit_two_q;
-  logic [NumPorts-1:0] port_ok;
-  logic [NumPorts-1:0] iss_takes;
   entry_vec_t rd_opened_q;
   entry_vec_t wr_opened_q;
   logic iss_read;
@@ -194,7 +181,6 @@ module lnd_dmc_sched
       .force_rd     (force_rd),
       .force_wr     (force_wr),
       .force_bank   (force_bank),
-      .port_slot    (credit_one_q),
       .rd_cand      (rd_cand),
       .wr_cand      (wr_cand),
       .rd_drop      (rd_drop),
@@ -235,7 +221,6 @@ module lnd_dmc_sched
       .wr_count           (queue_sched_wr_count),
       .rd_work            (rd_work),
       .wr_work            (wr_work),
-      .port_slot          (credit_one_q),
       .rd_force_cand      (rd_force_cand),
       .wr_force_cand      (wr_force_cand),
       .rd_older           (queue_sched_rd_older),
@@ -251,40 +236,8 @@ module lnd_dmc_sched
       .force_write        (force_write),
       .force_rd           (force_rd),
       .force_wr           (force_wr),
-      .force_bank         (force_bank),
-      .force_yield        (force_yield)
+      .force_bank         (force_bank)
   );
-
-  // Return slots free for a read, counting the read in the issue stage
-  always_comb begin
-    for (int port = 0; port < NumPorts; port++) begin
-      iss_takes[port] = iss_q.valid && (iss_q.cmd.kind inside {CmdRd, CmdDrop}) &&
-          (iss_q.cmd.port == port_idx_t'(port));
-      port_ok[port] = iss_takes[port] ? credit_two_q[port] : credit_one_q[port];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int port = 0; port < NumPorts; port++) begin
-        credit_q[port] <= FullCredit;
-      end
-      credit_one_q <= '1;
-      credit_two_q <= '1;
-    end else begin
-      for (int port = 0; port < NumPorts; port++) begin
-        automatic logic [ReturnCountWidth-1:0] credit = credit_q[port];
-        if (iss_takes[port] && !disp_sched_slot_free[port]) begin
-          credit = credit - 1'b1;
-        end else if (!iss_takes[port] && disp_sched_slot_free[port]) begin
-          credit = credit + 1'b1;
-        end
-        credit_q[port] <= credit;
-        credit_one_q[port] <= (credit >= OneCredit);
-        credit_two_q[port] <= (credit >= TwoCredits);
-      end
-    end
-  end
 
   lnd_dmc_sched_pick u_pick (
       .rd_view     (queue_sched_rd_view),
@@ -297,7 +250,6 @@ module lnd_dmc_sched
       .wr_form     (wr_form),
       .mask_last   (mask_last_q),
       .mask_prev   (mask_prev_q),
-      .port_ok     (port_ok),
       .dir_write   (dir_write),
       .force_active(force_active),
       .force_write (force_write),

@@ -15,7 +15,6 @@ module lnd_dmc_sched_cand
     input  entry_vec_t                   force_rd,
     input  entry_vec_t                   force_wr,
     input  logic        [  NumBanks-1:0] force_bank,
-    input  logic        [  NumPorts-1:0] port_slot,
     output entry_cand_t [EntryCount-1:0] rd_cand,
     output entry_cand_t [EntryCount-1:0] wr_cand,
     output entry_vec_t                   rd_drop,
@@ -50,11 +49,9 @@ module lnd_dmc_sched_cand
   logic [NumBanks-1:0][EntryCount-1:0] wr_in_bank;
   entry_vec_t rd_ready;
   entry_vec_t wr_ready;
-  entry_vec_t rd_slot;
   logic unused_fields;
 
-  // Banks with queued entries and with ready row hits. A read whose port has no free slot
-  // keeps no bank open for itself.
+  // Banks with queued entries and with ready row hits
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int i = 0; i < EntryCount; i++) begin
@@ -64,11 +61,10 @@ module lnd_dmc_sched_cand
     end
     for (int i = 0; i < EntryCount; i++) begin
       rd_ready[i] = rd_view[i].valid && rd_view[i].ready;
-      rd_slot[i]  = port_slot[rd_view[i].port];
       wr_ready[i] = wr_view[i].valid && wr_view[i].ready;
     end
     for (int bank = 0; bank < NumBanks; bank++) begin
-      rd_hit_banks[bank] = |(rd_in_bank[bank] & rd_ready & rd_slot & row_hits(rd_view));
+      rd_hit_banks[bank] = |(rd_in_bank[bank] & rd_ready & row_hits(rd_view));
       wr_hit_banks[bank] = |(wr_in_bank[bank] & wr_ready & row_hits(wr_view));
       pending_d[bank] = |rd_in_bank[bank] || |wr_in_bank[bank];
     end
@@ -148,7 +144,7 @@ module lnd_dmc_sched_cand
       end
       rd_force_q <= rd_force_d;
       wr_force_q <= wr_force_d;
-      rd_work_q <= |(rd_ready & rd_slot);
+      rd_work_q <= |rd_ready;
       wr_work_q <= |wr_ready;
       pending_q <= pending_d;
       busy_q <= |pending_d;

@@ -12,7 +12,6 @@ module lnd_dmc_sched_dir
     input  logic        [WriteIdxWidth:0] wr_count,
     input  logic                          rd_work,
     input  logic                          wr_work,
-    input  logic        [   NumPorts-1:0] port_slot,
     input  entry_vec_t                    rd_force_cand,
     input  entry_vec_t                    wr_force_cand,
     input  age_matrix_t                   rd_older,
@@ -28,11 +27,8 @@ module lnd_dmc_sched_dir
     output logic                          force_write,
     output entry_vec_t                    force_rd,
     output entry_vec_t                    force_wr,
-    output logic        [   NumBanks-1:0] force_bank,
-    output logic                          force_yield
+    output logic        [   NumBanks-1:0] force_bank
 );
-
-  localparam int StarveWidth = 6;
 
   logic dir_q;
   logic dir_d;
@@ -57,11 +53,6 @@ module lnd_dmc_sched_dir
   bank_t take_bank;
   logic take;
   logic release_force;
-  port_idx_t force_port_q;
-  port_idx_t take_port;
-  logic [StarveWidth-1:0] starve_q;
-  logic yield_force;
-  entry_vec_t rd_slot;
   logic unused_fields;
 
   // Watermarks, compared a clock ahead
@@ -116,13 +107,7 @@ module lnd_dmc_sched_dir
   end
 
   // Oldest urgent or aged entry of each direction that no recent pick took
-  always_comb begin
-    for (int i = 0; i < EntryCount; i++) begin
-      rd_slot[i] = port_slot[rd_view[i].port];
-    end
-  end
-
-  assign rd_first = oldest(rd_force_cand & ~rd_mask & rd_slot, rd_older);
+  assign rd_first = oldest(rd_force_cand & ~rd_mask, rd_older);
   assign wr_first = oldest(wr_force_cand & ~wr_mask, wr_older);
   assign take_write = (wr_first != '0) && ((rd_first == '0) || !last_force_write_q);
   assign take_vec = take_write ? wr_first : rd_first;
@@ -131,12 +116,10 @@ module lnd_dmc_sched_dir
   always_comb begin
     take_index = '0;
     take_bank  = '0;
-    take_port  = '0;
     for (int i = 0; i < EntryCount; i++) begin
       if (take_vec[i]) begin
         take_index = take_index | entry_idx_t'(i);
         take_bank  = take_bank | (take_write ? wr_view[i].loc.bank : rd_view[i].loc.bank);
-        take_port  = take_port | (take_write ? wr_view[i].port : rd_view[i].port);
       end
     end
   end
@@ -144,20 +127,6 @@ module lnd_dmc_sched_dir
   // Hold the forced entry until its last command is reported
   assign release_force = force_q && report_valid && report.last &&
       (report.write == force_write_q) && (report.index == force_index_q);
-
-  // A forced read whose port has taken no read data for a while gives up its turn, so that a
-  // port whose master stops taking R never holds the direction
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      starve_q <= '0;
-    end else if (force_q && !force_write_q && !port_slot[force_port_q] && !yield_force) begin
-      starve_q <= starve_q + 1'b1;
-    end else begin
-      starve_q <= '0;
-    end
-  end
-
-  assign yield_force = force_q && (starve_q == '1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,7 +136,6 @@ module lnd_dmc_sched_dir
       force_rd_q <= '0;
       force_wr_q <= '0;
       force_bank_q <= '0;
-      force_port_q <= '0;
       last_force_write_q <= 1'b0;
     end else if (take) begin
       force_q <= 1'b1;
@@ -176,9 +144,8 @@ module lnd_dmc_sched_dir
       force_rd_q <= take_write ? '0 : take_vec;
       force_wr_q <= take_write ? take_vec : '0;
       force_bank_q <= bank_onehot(take_bank);
-      force_port_q <= take_port;
       last_force_write_q <= take_write;
-    end else if (release_force || yield_force) begin
+    end else if (release_force) begin
       force_q <= 1'b0;
       force_rd_q <= '0;
       force_wr_q <= '0;
@@ -192,7 +159,6 @@ module lnd_dmc_sched_dir
   assign force_rd = force_rd_q;
   assign force_wr = force_wr_q;
   assign force_bank = force_bank_q;
-  assign force_yield = yield_force;
 
   assign unused_fields = report.half;
 

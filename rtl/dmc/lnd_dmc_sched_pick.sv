@@ -14,7 +14,6 @@ module lnd_dmc_sched_pick
     input  write_form_t [EntryCount-1:0] wr_form,
     input  pick_mask_t                   mask_last,
     input  pick_mask_t                   mask_prev,
-    input  logic        [  NumPorts-1:0] port_ok,
     input  logic                         dir_write,
     input  logic                         force_active,
     input  logic                         force_write,
@@ -115,13 +114,11 @@ module lnd_dmc_sched_pick
   // Entries that can go now
   always_comb begin
     for (int i = 0; i < EntryCount; i++) begin
-      automatic
-      logic
-      rd_free = !rd_mask[i] && ((rd_cand[i].bank & entry_bank_mask) == '0) && port_ok[rd_view[i].port];
+      automatic logic rd_free = !rd_mask[i] && ((rd_cand[i].bank & entry_bank_mask) == '0);
       automatic logic wr_free = !wr_mask[i] && ((wr_cand[i].bank & entry_bank_mask) == '0);
       rd_col[i] = rd_cand[i].column && rd_free && !col_mask;
       rd_row[i] = rd_cand[i].row && rd_free && !(rd_cand[i].activate && act_mask);
-      rd_drop_ok[i] = rd_drop[i] && !rd_mask[i] && port_ok[rd_view[i].port];
+      rd_drop_ok[i] = rd_drop[i] && !rd_mask[i];
       rd_drop_first[i] = rd_drop_ok[i] &&
           !(((rd_older[i] & mask_last.reads) != '0) &&
             (rd_view[i].port == last_port) && (rd_view[i].id == last_id)) &&

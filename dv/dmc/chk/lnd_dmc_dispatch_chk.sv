@@ -24,12 +24,8 @@ module lnd_dmc_dispatch_chk
     input logic [NumChannels-1:0] queue_disp_rd_ready,
     input logic [NumChannels-1:0] disp_queue_wr_valid,
     input logic [NumChannels-1:0] queue_disp_wr_ready,
-    input logic [NumChannels-1:0] queue_disp_rd_retire_valid,
-    input port_idx_t [NumChannels-1:0] queue_disp_rd_retire_port,
     input logic [NumChannels-1:0] dfi_stopped,
-    input logic [NumChannels-1:0][NumPorts-1:0] disp_sched_slot_free,
-    input logic [NumPorts-1:0][NumChannels-1:0][$clog2(PortReadCap+1)-1:0] cap_count,
-    input logic [NumPorts-1:0][NumChannels-1:0][$clog2(PortReadCap+ReturnSlots+1)-1:0] flight,
+    input logic [NumPorts-1:0][NumChannels-1:0][ReturnCountWidth-1:0] reserved,
     input logic [NumPorts-1:0][NumChannels-1:0] ret_valid,
     input logic [NumPorts-1:0][NumChannels-1:0] pop,
     input logic [NumPorts-1:0][NumChannels-1:0][ReturnCountWidth-1:0] ret_count,
@@ -37,15 +33,17 @@ module lnd_dmc_dispatch_chk
     input wr_entry_t [NumChannels-1:0] wr_stage
 );
 
-  // Writes of each port taken and B answers sent, counted here
+  // Writes of each port taken and B answers sent, and reads taken and lines popped, counted here
   int unsigned writes_taken_q[NumPorts];
   int unsigned b_sent_q[NumPorts];
+  int unsigned reads_taken_q[NumPorts][NumChannels];
   int unsigned lines_popped_q[NumPorts][NumChannels];
-  int unsigned slots_freed_q[NumPorts][NumChannels];
 
   logic [NumPorts-1:0] wr_taken;
+  logic [NumPorts-1:0][NumChannels-1:0] rd_taken;
 
   assign wr_taken = xing_disp_wr_valid & disp_xing_wr_ready;
+  assign rd_taken = xing_disp_ar_valid & disp_xing_ar_ready;
 
   // Staged writes whose B can go
   logic [NumChannels-1:0] wr_stage_b_ok;
@@ -61,8 +59,8 @@ module lnd_dmc_dispatch_chk
         writes_taken_q[port] <= 0;
         b_sent_q[port] <= 0;
         for (int chan = 0; chan < NumChannels; chan++) begin
+          reads_taken_q[port][chan]  <= 0;
           lines_popped_q[port][chan] <= 0;
-          slots_freed_q[port][chan]  <= 0;
         end
       end
     end else begin
@@ -78,11 +76,11 @@ module lnd_dmc_dispatch_chk
           b_sent_q[port] <= 0;
         end
         for (int chan = 0; chan < NumChannels; chan++) begin
+          if (rd_taken[port][chan]) begin
+            reads_taken_q[port][chan] <= reads_taken_q[port][chan] + 1;
+          end
           if (pop[port][chan]) begin
             lines_popped_q[port][chan] <= lines_popped_q[port][chan] + 1;
-          end
-          if (disp_sched_slot_free[chan][port]) begin
-            slots_freed_q[port][chan] <= slots_freed_q[port][chan] + 1;
           end
         end
       end
@@ -103,20 +101,26 @@ module lnd_dmc_dispatch_chk
                        disp_xing_ar_ready[port][chan] |-> xing_disp_ar_valid[port][chan])
       else $error("lnd_dmc_dispatch: port %0d read crossing popped while empty", port);
 
-      // Read cap and in-flight counts stay within their limits
-      assert property (@(posedge clk) disable iff (!rst_n) int'(cap_count[port][chan]) <= PortReadCap)
-      else $error("lnd_dmc_dispatch: port %0d over its read cap", port);
+      // Every read taken holds a line of its return buffer until that line is popped
       assert property (@(posedge clk) disable iff (!rst_n)
-                       queue_disp_rd_retire_valid[chan] &&
-          queue_disp_rd_retire_port[chan] == port_idx_t'(port) |-> cap_count[port][chan] != 0)
-      else $error("lnd_dmc_dispatch: port %0d read retired below zero", port);
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       int'(flight[port][chan]) <= PortReadCap + ReturnSlots)
+                       reads_taken_q[port][chan] - lines_popped_q[port][chan] ==
+          int'(reserved[port][chan]))
+      else $error("lnd_dmc_dispatch: port %0d channel %0d reserved lines out of count", port, chan);
+      assert property (@(posedge clk) disable iff (!rst_n) int'(reserved[port][chan]) <= ReturnSlots)
       else
-        $error("lnd_dmc_dispatch: port %0d has more reads in flight than entries and slots", port);
+        $error("lnd_dmc_dispatch: port %0d channel %0d reserved more lines than slots", port, chan);
       assert property (@(posedge clk) disable iff (!rst_n)
-                       pop[port][chan] |-> flight[port][chan] != 0)
-      else $error("lnd_dmc_dispatch: port %0d line popped with no read in flight", port);
+                       rd_taken[port][chan] |-> int'(reserved[port][chan]) < ReturnSlots)
+      else $error("lnd_dmc_dispatch: port %0d read taken without a free line", port);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       pop[port][chan] |-> reserved[port][chan] != 0)
+      else $error("lnd_dmc_dispatch: port %0d line popped with no line reserved", port);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ret_count[port][chan] <= reserved[port][chan])
+      else
+        $error(
+            "lnd_dmc_dispatch: port %0d channel %0d buffers a line it did not reserve", port, chan
+        );
 
       // Return buffer never written when full, never popped when empty
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -128,12 +132,6 @@ module lnd_dmc_dispatch_chk
       assert property (@(posedge clk) disable iff (!rst_n)
                        pop[port][chan] |-> ret_count[port][chan] != 0)
       else $error("lnd_dmc_dispatch: return buffer of port %0d popped when empty", port);
-
-      // Every popped line frees one slot
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       slots_freed_q[port][chan] == lines_popped_q[port][chan] ||
-          slots_freed_q[port][chan] + 1 == lines_popped_q[port][chan])
-      else $error("lnd_dmc_dispatch: port %0d slot frees differ from lines popped", port);
     end
 
     // A write's channel is that of its line
@@ -173,7 +171,7 @@ module lnd_dmc_dispatch_chk
     // Purge done only with nothing of the port left
     assert property (@(posedge clk) disable iff (!rst_n)
                      disp_port_purge_done[port] |-> ret_count[port] == '0 &&
-        flight[port] == '0)
+        reserved[port] == '0)
     else $error("lnd_dmc_dispatch: port %0d purge done with reads still held", port);
   end
 

@@ -12,8 +12,6 @@ bind lnd_dmc_queue lnd_dmc_queue_chk #(
     .rd_alloc_vec               (rd_alloc_vec),
     .wr_alloc_vec               (wr_alloc_vec),
     .wr_busy                    (wr_busy_q),
-    .queue_disp_rd_retire_valid (queue_disp_rd_retire_valid),
-    .queue_disp_rd_retire_port  (queue_disp_rd_retire_port),
     .queue_sched_rd_view        (queue_sched_rd_view),
     .queue_sched_wr_view        (queue_sched_wr_view),
     .queue_sched_rd_older       (queue_sched_rd_older),

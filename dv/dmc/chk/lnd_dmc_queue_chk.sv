@@ -14,8 +14,6 @@ module lnd_dmc_queue_chk
     input logic       [ ReadQueueDepth-1:0]                      rd_alloc_vec,
     input logic       [WriteQueueDepth-1:0]                      wr_alloc_vec,
     input logic       [WriteQueueDepth-1:0]                      wr_busy,
-    input logic                                                  queue_disp_rd_retire_valid,
-    input port_idx_t                                             queue_disp_rd_retire_port,
     input q_view_t    [ ReadQueueDepth-1:0]                      queue_sched_rd_view,
     input q_view_t    [WriteQueueDepth-1:0]                      queue_sched_wr_view,
     input logic       [ ReadQueueDepth-1:0][ ReadQueueDepth-1:0] queue_sched_rd_older,
@@ -62,14 +60,12 @@ module lnd_dmc_queue_chk
   logic release_ok;
   logic wdb_read_ok;
   int rd_valid_count;
-  port_idx_t issue_port;
   int wr_valid_count;
 
-  assign rd_alloc   = disp_queue_rd_valid && queue_disp_rd_ready;
-  assign wr_alloc   = disp_queue_wr_valid && queue_disp_wr_ready;
-  assign issue_rd   = sched_queue_issue_valid && !sched_queue_issue.write;
-  assign issue_wr   = sched_queue_issue_valid && sched_queue_issue.write;
-  assign issue_port = queue_sched_rd_view[sched_queue_issue.index].port;
+  assign rd_alloc = disp_queue_rd_valid && queue_disp_rd_ready;
+  assign wr_alloc = disp_queue_wr_valid && queue_disp_wr_ready;
+  assign issue_rd = sched_queue_issue_valid && !sched_queue_issue.write;
+  assign issue_wr = sched_queue_issue_valid && sched_queue_issue.write;
 
   // Number the new entries, a write ahead of a read of the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -283,18 +279,6 @@ module lnd_dmc_queue_chk
   else $error("lnd_dmc_queue %0d: read ready with the queue full", ChannelIndex);
   assert property (@(posedge clk) disable iff (!rst_n) queue_disp_wr_ready |-> !(&wr_busy))
   else $error("lnd_dmc_queue %0d: write ready with every slot taken", ChannelIndex);
-
-  // A read leaving the queue retires once, with its port
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   issue_rd && sched_queue_issue.last |=> queue_disp_rd_retire_valid &&
-      queue_disp_rd_retire_port == $past(
-      issue_port
-  ))
-  else $error("lnd_dmc_queue %0d: read issue without its retirement", ChannelIndex);
-  assert property (@(posedge clk) disable iff (!rst_n) queue_disp_rd_retire_valid |-> $past(
-      issue_rd && sched_queue_issue.last
-  ))
-  else $error("lnd_dmc_queue %0d: retirement without a read issue", ChannelIndex);
 
   // Write data buffer slots are read and released only while held
   assert property (@(posedge clk) disable iff (!rst_n) release_ok)

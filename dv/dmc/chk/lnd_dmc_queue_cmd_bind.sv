@@ -8,5 +8,6 @@ bind lnd_dmc lnd_dmc_queue_cmd_chk u_lnd_dmc_queue_cmd_chk (
     .sched_queue_issue_valid(sched_queue_issue_valid),
     .sched_queue_issue      (sched_queue_issue),
     .queue_sched_rd_view    (queue_sched_rd_view),
-    .queue_sched_wr_view    (queue_sched_wr_view)
+    .queue_sched_wr_view    (queue_sched_wr_view),
+    .ret_pop                (u_dispatch.pop)
 );

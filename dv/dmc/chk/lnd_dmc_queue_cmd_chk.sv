@@ -10,7 +10,8 @@ module lnd_dmc_queue_cmd_chk
     input logic     [NumChannels-1:0]                      sched_queue_issue_valid,
     input q_issue_t [NumChannels-1:0]                      sched_queue_issue,
     input q_view_t  [NumChannels-1:0][ ReadQueueDepth-1:0] queue_sched_rd_view,
-    input q_view_t  [NumChannels-1:0][WriteQueueDepth-1:0] queue_sched_wr_view
+    input q_view_t  [NumChannels-1:0][WriteQueueDepth-1:0] queue_sched_wr_view,
+    input logic     [   NumPorts-1:0][    NumChannels-1:0] ret_pop
 );
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
@@ -59,6 +60,32 @@ module lnd_dmc_queue_cmd_chk
         sched_dfi_cmd[chan].half == sched_queue_issue[chan].half &&
         wr_view.halves[sched_dfi_cmd[chan].half] != HalfNone)
     else $error("lnd_dmc channel %0d: BL16 write of a half already sent", chan);
+
+    // Count the lines each port holds in this channel, from RD or drop to the pop
+    for (genvar port = 0; port < NumPorts; port++) begin : g_port
+      logic take;
+      int   held_q;
+
+      assign take = entry_cmd && (sched_dfi_cmd[chan].kind inside {CmdRd, CmdDrop}) &&
+          (sched_dfi_cmd[chan].port == port_idx_t'(port));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_q <= 0;
+        end else begin
+          held_q <= held_q + int'(take) - int'(ret_pop[port][chan]);
+        end
+      end
+
+      // A RD or drop always finds a free line of its port's return buffer
+      assert property (@(posedge clk) disable iff (!rst_n) take |-> held_q < ReturnSlots)
+      else
+        $error(
+            "lnd_dmc channel %0d: read of port %0d picked without a free return line", chan, port
+        );
+      assert property (@(posedge clk) disable iff (!rst_n) held_q >= 0)
+      else $error("lnd_dmc channel %0d: port %0d popped a line it never read", chan, port);
+    end
   end
 
 endmodule

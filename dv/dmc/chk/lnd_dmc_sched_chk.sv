@@ -3,27 +3,24 @@
 module lnd_dmc_sched_chk
   import lnd_dmc_pkg::*;
 (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input timing_t                                              timing,
-    input logic                                                 sched_dfi_cmd_valid,
-    input dfi_cmd_t                                             sched_dfi_cmd,
-    input logic                                                 sched_queue_issue_valid,
-    input q_issue_t                                             sched_queue_issue,
-    input logic                                                 sched_seq_req_ack,
-    input logic                                                 sched_maint_req_ack,
-    input logic                                                 seq_sched_req_valid,
-    input logic                                                 maint_sched_req_valid,
-    input logic                                                 seq_sched_hold,
-    input logic     [       NumPorts-1:0]                       disp_sched_slot_free,
-    input logic     [       NumPorts-1:0][ReturnCountWidth-1:0] credit,
-    input logic                                                 force_active,
-    input logic                                                 force_write,
-    input logic                                                 force_yield,
-    input logic     [ ReadQueueDepth-1:0]                       force_rd,
-    input logic     [WriteQueueDepth-1:0]                       force_wr,
-    input logic                                                 iss_entry,
-    input logic                                                 iss_entry_write
+    input logic                           clk,
+    input logic                           rst_n,
+    input timing_t                        timing,
+    input logic                           sched_dfi_cmd_valid,
+    input dfi_cmd_t                       sched_dfi_cmd,
+    input logic                           sched_queue_issue_valid,
+    input q_issue_t                       sched_queue_issue,
+    input logic                           sched_seq_req_ack,
+    input logic                           sched_maint_req_ack,
+    input logic                           seq_sched_req_valid,
+    input logic                           maint_sched_req_valid,
+    input logic                           seq_sched_hold,
+    input logic                           force_active,
+    input logic                           force_write,
+    input logic     [ ReadQueueDepth-1:0] force_rd,
+    input logic     [WriteQueueDepth-1:0] force_wr,
+    input logic                           iss_entry,
+    input logic                           iss_entry_write
 );
 
   // Rules of the specification's timing table, one bit each
@@ -343,26 +340,12 @@ module lnd_dmc_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) dram_cmd && cke_low_q |-> sched_seq_req_ack)
   else $error("lnd_dmc_sched: command kind %0d while CKE is low", $sampled(sched_dfi_cmd.kind));
 
-  // Return slot credits stay between zero and the slots of a port
-  for (genvar port = 0; port < NumPorts; port++) begin : g_credit
-    localparam port_idx_t Port = port_idx_t'(port);
-    assert property (@(posedge clk) disable iff (!rst_n) credit[port] <= ReturnCountWidth'(
-        ReturnSlots
-    ))
-    else $error("lnd_dmc_sched: port %0d holds more credits than slots", port);
-    assert property (@(posedge clk) disable iff (!rst_n) sched_dfi_cmd_valid &&
-                     (sched_dfi_cmd.kind inside {CmdRd, CmdDrop}) && (sched_dfi_cmd.port == Port)
-                     |-> (credit[port] != '0) || disp_sched_slot_free[port])
-    else $error("lnd_dmc_sched: read of port %0d without a return slot", port);
-  end
-
-  // A forced entry keeps its direction until its last command is reported, or until a read
-  // whose port takes no read data gives up its turn
+  // A forced entry keeps its direction until its last command is reported
   assign forced_release = sched_queue_issue_valid && sched_queue_issue.last &&
       (sched_queue_issue.write == force_write) &&
       (force_write ? force_wr[sched_queue_issue.index] : force_rd[sched_queue_issue.index]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) force_active && !forced_release && !force_yield |=>
+  assert property (@(posedge clk) disable iff (!rst_n) force_active && !forced_release |=>
                    force_active && $stable(
       force_write
   ) && $stable(

@@ -54,46 +54,40 @@ module tb_dmc_dispatch;
   wr_entry_t [NumChannels-1:0] disp_queue_wr;
   wdb_line_t [NumChannels-1:0] disp_queue_wdb;
   logic [NumChannels-1:0] queue_disp_wr_ready;
-  logic [NumChannels-1:0] queue_disp_rd_retire_valid;
-  port_idx_t [NumChannels-1:0] queue_disp_rd_retire_port;
   logic [NumChannels-1:0] dfi_stopped;
   logic [NumChannels-1:0] dfi_disp_ret_valid;
   ret_line_t [NumChannels-1:0] dfi_disp_ret;
-  logic [NumChannels-1:0][NumPorts-1:0] disp_sched_slot_free;
   logic disp_seq_pending;
 
   lnd_dmc_dispatch u_dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .cfg_row17                 (cfg_row17),
-      .xing_disp_ar_valid        (xing_disp_ar_valid),
-      .xing_disp_ar              (xing_disp_ar),
-      .disp_xing_ar_ready        (disp_xing_ar_ready),
-      .xing_disp_wr_valid        (xing_disp_wr_valid),
-      .xing_disp_wr              (xing_disp_wr),
-      .disp_xing_wr_ready        (disp_xing_wr_ready),
-      .disp_xing_rd_valid        (disp_xing_rd_valid),
-      .disp_xing_rd              (disp_xing_rd),
-      .xing_disp_rd_ready        (xing_disp_rd_ready),
-      .disp_xing_b_valid         (disp_xing_b_valid),
-      .disp_xing_b               (disp_xing_b),
-      .xing_disp_b_ready         (xing_disp_b_ready),
-      .port_disp_purge_req       (port_disp_purge_req),
-      .disp_port_purge_done      (disp_port_purge_done),
-      .disp_queue_rd_valid       (disp_queue_rd_valid),
-      .disp_queue_rd             (disp_queue_rd),
-      .queue_disp_rd_ready       (queue_disp_rd_ready),
-      .disp_queue_wr_valid       (disp_queue_wr_valid),
-      .disp_queue_wr             (disp_queue_wr),
-      .disp_queue_wdb            (disp_queue_wdb),
-      .queue_disp_wr_ready       (queue_disp_wr_ready),
-      .queue_disp_rd_retire_valid(queue_disp_rd_retire_valid),
-      .queue_disp_rd_retire_port (queue_disp_rd_retire_port),
-      .dfi_stopped               (dfi_stopped),
-      .dfi_disp_ret_valid        (dfi_disp_ret_valid),
-      .dfi_disp_ret              (dfi_disp_ret),
-      .disp_sched_slot_free      (disp_sched_slot_free),
-      .disp_seq_pending          (disp_seq_pending)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_row17           (cfg_row17),
+      .xing_disp_ar_valid  (xing_disp_ar_valid),
+      .xing_disp_ar        (xing_disp_ar),
+      .disp_xing_ar_ready  (disp_xing_ar_ready),
+      .xing_disp_wr_valid  (xing_disp_wr_valid),
+      .xing_disp_wr        (xing_disp_wr),
+      .disp_xing_wr_ready  (disp_xing_wr_ready),
+      .disp_xing_rd_valid  (disp_xing_rd_valid),
+      .disp_xing_rd        (disp_xing_rd),
+      .xing_disp_rd_ready  (xing_disp_rd_ready),
+      .disp_xing_b_valid   (disp_xing_b_valid),
+      .disp_xing_b         (disp_xing_b),
+      .xing_disp_b_ready   (xing_disp_b_ready),
+      .port_disp_purge_req (port_disp_purge_req),
+      .disp_port_purge_done(disp_port_purge_done),
+      .disp_queue_rd_valid (disp_queue_rd_valid),
+      .disp_queue_rd       (disp_queue_rd),
+      .queue_disp_rd_ready (queue_disp_rd_ready),
+      .disp_queue_wr_valid (disp_queue_wr_valid),
+      .disp_queue_wr       (disp_queue_wr),
+      .disp_queue_wdb      (disp_queue_wdb),
+      .queue_disp_wr_ready (queue_disp_wr_ready),
+      .dfi_stopped         (dfi_stopped),
+      .dfi_disp_ret_valid  (dfi_disp_ret_valid),
+      .dfi_disp_ret        (dfi_disp_ret),
+      .disp_seq_pending    (disp_seq_pending)
   );
 
   int passed;
@@ -109,8 +103,7 @@ module tb_dmc_dispatch;
   rd_line_t line_expect[NumPorts][NumChannels][$];
   wr_req_t wr_staged[NumChannels][$];
   wr_resp_t b_expect[NumPorts][$];
-  int rd_open[NumPorts][NumChannels];
-  int credit[NumPorts][NumChannels];
+  int reserved[NumPorts][NumChannels];
   int b_fill[NumPorts];
 
   // Knobs of the current phase
@@ -118,10 +111,10 @@ module tb_dmc_dispatch;
   int wr_rate;
   int zero_strb_rate;
   int queue_ready_rate[NumChannels];
-  int retire_rate;
+  int issue_rate;
   int rd_ready_rate;
   int b_drain_rate;
-  bit hold_port_retire[NumPorts];
+  bit hold_rready[NumPorts];
   bit feed_off[NumPorts];
   bit hold_b[NumPorts];
 
@@ -135,7 +128,7 @@ module tb_dmc_dispatch;
   int b_slverr;
   int b_no_line;
   int stage_slverr;
-  int cap_reached;
+  int room_reached;
   int purges;
 
   initial begin
@@ -205,8 +198,6 @@ module tb_dmc_dispatch;
     port_disp_purge_req = '0;
     queue_disp_rd_ready = '0;
     queue_disp_wr_ready = '0;
-    queue_disp_rd_retire_valid = '0;
-    queue_disp_rd_retire_port = '0;
     dfi_stopped = '0;
     dfi_disp_ret_valid = '0;
     dfi_disp_ret = '0;
@@ -217,8 +208,7 @@ module tb_dmc_dispatch;
       for (int chan = 0; chan < NumChannels; chan++) begin
         ar_fifo[port][chan].delete();
         line_expect[port][chan].delete();
-        rd_open[port][chan] = 0;
-        credit[port][chan]  = ReturnSlots;
+        reserved[port][chan] = 0;
       end
     end
     for (int chan = 0; chan < NumChannels; chan++) begin
@@ -280,7 +270,7 @@ module tb_dmc_dispatch;
       end
       xing_disp_wr_valid[port] = wr_fifo[port].size() != 0;
       xing_disp_wr[port] = (wr_fifo[port].size() != 0) ? wr_fifo[port][0] : '0;
-      xing_disp_rd_ready[port] = chance(rd_ready_rate);
+      xing_disp_rd_ready[port] = !hold_rready[port] && chance(rd_ready_rate);
       if (b_fill[port] != 0 && !hold_b[port] && chance(b_drain_rate)) begin
         b_fill[port]--;
       end
@@ -292,31 +282,24 @@ module tb_dmc_dispatch;
     end
   endtask
 
-  // Scheduler and DFI stand-ins: issue queued reads with a slot, return their lines in order
+  // Scheduler and DFI stand-ins: issue any queued read, whatever its port, and return its line
   task automatic drive_channels();
     int pick;
     rd_req_t read;
     ret_job_t job;
     for (int chan = 0; chan < NumChannels; chan++) begin
-      queue_disp_rd_retire_valid[chan] = 1'b0;
-      if (rd_queued[chan].size() != 0 && chance(retire_rate)) begin
+      if (rd_queued[chan].size() != 0 && chance(issue_rate)) begin
         pick = between(0, rd_queued[chan].size() - 1);
         read = rd_queued[chan][pick];
-        if (credit[read.port][chan] != 0 && !hold_port_retire[read.port]) begin
-          rd_queued[chan].delete(pick);
-          credit[read.port][chan]--;
-          rd_open[read.port][chan]--;
-          queue_disp_rd_retire_valid[chan] = 1'b1;
-          queue_disp_rd_retire_port[chan] = read.port;
-          job.port = read.port;
-          job.line.id = read.id;
-          job.line.resp = chance(10) ? RespSlvErr : RespOkay;
-          for (int word = 0; word < LineBits / 32; word++) begin
-            job.line.data[word*32+:32] = $urandom;
-          end
-          job.due = cycle + between(4, 20);
-          ret_jobs[chan].push_back(job);
+        rd_queued[chan].delete(pick);
+        job.port = read.port;
+        job.line.id = read.id;
+        job.line.resp = chance(10) ? RespSlvErr : RespOkay;
+        for (int word = 0; word < LineBits / 32; word++) begin
+          job.line.data[word*32+:32] = $urandom;
         end
+        job.due = cycle + between(4, 20);
+        ret_jobs[chan].push_back(job);
       end
       dfi_disp_ret_valid[chan] = 1'b0;
       if (ret_jobs[chan].size() != 0 && ret_jobs[chan][0].due <= cycle) begin
@@ -329,6 +312,20 @@ module tb_dmc_dispatch;
     end
   endtask
 
+  // Channel of the line that waits at a port's read crossing, -1 if none
+  function automatic int waiting_line_chan(int port);
+    if (!disp_xing_rd_valid[port]) begin
+      return -1;
+    end
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if (line_expect[port][chan].size() != 0 && line_expect[port][chan][0] == disp_xing_rd[port]
+          ) begin
+        return chan;
+      end
+    end
+    return -1;
+  endfunction
+
   // Handshakes of one clock, taken after the inputs have settled
   task automatic observe();
     rd_req_t read;
@@ -336,6 +333,7 @@ module tb_dmc_dispatch;
     wr_pkt_t pkt;
     bit queued_b[NumPorts];
     bit found;
+    int held;
 
     // Reads leave their crossing in order and reach the queue of their channel in order
     for (int chan = 0; chan < NumChannels; chan++) begin
@@ -358,10 +356,13 @@ module tb_dmc_dispatch;
           read.loc  = map_loc({ar_fifo[port][chan][0].addr, 6'b0}, cfg_row17);
           void'(ar_fifo[port][chan].pop_front());
           rd_staged[chan].push_back(read);
-          rd_open[port][chan]++;
-          check(rd_open[port][chan] <= PortReadCap, $sformatf(
-                "port %0d holds %0d reads in channel %0d", port, rd_open[port][chan], chan));
-          cap_reached += int'(rd_open[port][chan] == PortReadCap);
+
+          // A line popped from the buffer and waiting at the crossing no longer counts
+          held = reserved[port][chan] - int'(waiting_line_chan(port) == chan);
+          check(held < ReturnSlots, $sformatf(
+                "port %0d read taken with %0d lines of channel %0d reserved", port, held, chan));
+          room_reached += int'(held == ReturnSlots - 1);
+          reserved[port][chan]++;
         end
         check(!disp_xing_ar_ready[port][chan] || xing_disp_ar_valid[port][chan],
               "read crossing popped while empty");
@@ -455,23 +456,13 @@ module tb_dmc_dispatch;
           if (!found && line_expect[port][chan].size() != 0 &&
               line_expect[port][chan][0] == disp_xing_rd[port]) begin
             void'(line_expect[port][chan].pop_front());
+            reserved[port][chan]--;
             found = 1'b1;
           end
         end
         check(found, $sformatf("port %0d line not the next one of either channel", port));
         check(!port_disp_purge_req[port], $sformatf("port %0d line sent while purging", port));
         lines_out++;
-      end
-    end
-
-    // Slots come back one clock after their line leaves the buffer
-    for (int port = 0; port < NumPorts; port++) begin
-      for (int chan = 0; chan < NumChannels; chan++) begin
-        if (disp_sched_slot_free[chan][port]) begin
-          credit[port][chan]++;
-          check(credit[port][chan] <= ReturnSlots, $sformatf(
-                "port %0d channel %0d slot freed twice", port, chan));
-        end
       end
     end
   endtask
@@ -500,10 +491,10 @@ module tb_dmc_dispatch;
     $display("tb_dmc_dispatch: drain after %s", name);
     for (int port = 0; port < NumPorts; port++) begin
       feed_off[port] = 1'b1;
-      hold_port_retire[port] = 1'b0;
+      hold_rready[port] = 1'b0;
     end
     queue_ready_rate = '{80, 80};
-    retire_rate = 80;
+    issue_rate = 80;
     rd_ready_rate = 80;
     b_drain_rate = 80;
     limit = 20000;
@@ -515,7 +506,7 @@ module tb_dmc_dispatch;
         busy |= wr_fifo[port].size() != 0 || b_expect[port].size() != 0;
         for (int chan = 0; chan < NumChannels; chan++) begin
           busy |= ar_fifo[port][chan].size() != 0 || line_expect[port][chan].size() != 0 ||
-              credit[port][chan] != ReturnSlots;
+              reserved[port][chan] != 0;
         end
       end
       for (int chan = 0; chan < NumChannels; chan++) begin
@@ -533,12 +524,12 @@ module tb_dmc_dispatch;
     end
   endtask
 
-  task automatic set_rates(int ar_pct, int wr_pct, int queue_pct, int retire_pct, int rd_pct,
+  task automatic set_rates(int ar_pct, int wr_pct, int queue_pct, int issue_pct, int rd_pct,
                            int b_pct);
     ar_rate = ar_pct;
     wr_rate = wr_pct;
     queue_ready_rate = '{queue_pct, queue_pct};
-    retire_rate = retire_pct;
+    issue_rate = issue_pct;
     rd_ready_rate = rd_pct;
     b_drain_rate = b_pct;
   endtask
@@ -569,9 +560,10 @@ module tb_dmc_dispatch;
     rd_ready_rate = 70;
     check(limit > 0, $sformatf("purge of port %0d never done", port));
     for (int chan = 0; chan < NumChannels; chan++) begin
-      check(rd_open[port][chan] == 0 && credit[port][chan] == ReturnSlots, $sformatf(
+      check(reserved[port][chan] == line_expect[port][chan].size(), $sformatf(
             "purge of port %0d done with channel %0d reads left", port, chan));
       lines_dropped += line_expect[port][chan].size();
+      reserved[port][chan] = 0;
       line_expect[port][chan].delete();
       for (int job = 0; job < ret_jobs[chan].size(); job++) begin
         check(ret_jobs[chan][job].port != port_idx_t'(port), $sformatf(
@@ -657,7 +649,7 @@ module tb_dmc_dispatch;
     cfg_row17 = 1'b0;
     zero_strb_rate = 5;
     for (int port = 0; port < NumPorts; port++) begin
-      hold_port_retire[port] = 1'b0;
+      hold_rready[port] = 1'b0;
       feed_off[port] = 1'b0;
       hold_b[port] = 1'b0;
       writes_queued_by[port] = 0;
@@ -672,7 +664,7 @@ module tb_dmc_dispatch;
     b_slverr = 0;
     b_no_line = 0;
     stage_slverr = 0;
-    cap_reached = 0;
+    room_reached = 0;
     purges = 0;
     set_rates(0, 0, 0, 0, 0, 0);
     apply_reset();
@@ -686,17 +678,23 @@ module tb_dmc_dispatch;
     run_phase("busy crossings with 17-bit rows", CyclesPerPhase);
     drain("busy crossings");
 
-    // One port's reads never issue in channel 0, and the others must still get in
+    // One port takes no read data. It gets exactly its buffer lines of each channel, one more
+    // for the line waiting at its crossing, and the other ports must still get in.
     set_rates(40, 10, 80, 70, 80, 80);
-    hold_port_retire[1] = 1'b1;
-    run_phase("port 1 held at its read cap", CyclesPerPhase / 4);
+    hold_rready[1] = 1'b1;
+    run_phase("port 1 holds its read crossing", CyclesPerPhase / 4);
     others_before = reads_queued[0][0] + reads_queued[2][0] + reads_queued[3][0];
-    run_phase("port 1 still held", CyclesPerPhase / 2);
+    run_phase("port 1 still holds its read crossing", CyclesPerPhase / 2);
     others_after = reads_queued[0][0] + reads_queued[2][0] + reads_queued[3][0];
     check(others_after - others_before > CyclesPerPhase / 10, $sformatf(
           "other ports took only %0d reads while port 1 was held", others_after - others_before));
-    hold_port_retire[1] = 1'b0;
-    drain("read cap");
+    check(reserved[1][0] + reserved[1][1] == 2 * ReturnSlots + 1, $sformatf(
+          "port 1 holds %0d and %0d reads without taking read data", reserved[1][0], reserved[1][1]
+          ));
+    check(ar_fifo[1][0].size() != 0 && ar_fifo[1][1].size() != 0,
+          "port 1 reads not left waiting in its crossings");
+    hold_rready[1] = 1'b0;
+    drain("port 1 read crossing held");
 
     // One port's B crossing stays full, and the others' writes must still get in
     set_rates(10, 60, 80, 70, 80, 80);
@@ -734,7 +732,7 @@ module tb_dmc_dispatch;
     run_phase("traffic after purges", CyclesPerPhase / 2);
     drain("purges");
 
-    check(cap_reached > 20, "read cap hardly ever reached");
+    check(room_reached > 20, "return buffers hardly ever fully reserved");
     check(b_slverr > 50, "too few writes to a stopped channel");
     check(b_no_line > 20, "too few writes without strobes");
     check(stage_slverr > 0, "no staged write answered SLVERR");

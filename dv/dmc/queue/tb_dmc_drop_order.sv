@@ -17,8 +17,6 @@ module tb_dmc_drop_order;
   rd_entry_t disp_queue_rd;
   logic queue_disp_rd_ready;
   logic queue_disp_wr_ready;
-  logic queue_disp_rd_retire_valid;
-  port_idx_t queue_disp_rd_retire_port;
   q_view_t [ReadQueueDepth-1:0] queue_sched_rd_view;
   q_view_t [WriteQueueDepth-1:0] queue_sched_wr_view;
   logic [ReadQueueDepth-1:0][ReadQueueDepth-1:0] queue_sched_rd_older;
@@ -55,8 +53,6 @@ module tb_dmc_drop_order;
       .disp_queue_wr              ('0),
       .disp_queue_wdb             ('0),
       .queue_disp_wr_ready        (queue_disp_wr_ready),
-      .queue_disp_rd_retire_valid (queue_disp_rd_retire_valid),
-      .queue_disp_rd_retire_port  (queue_disp_rd_retire_port),
       .queue_sched_rd_view        (queue_sched_rd_view),
       .queue_sched_wr_view        (queue_sched_wr_view),
       .queue_sched_rd_older       (queue_sched_rd_older),
@@ -86,7 +82,6 @@ module tb_dmc_drop_order;
       .wr_form     ('0),
       .mask_last   (mask_last_q),
       .mask_prev   (mask_prev_q),
-      .port_ok     ('1),
       .dir_write   (1'b0),
       .force_active(1'b0),
       .force_write (1'b0),

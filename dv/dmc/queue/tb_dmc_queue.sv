@@ -51,8 +51,6 @@ module tb_dmc_queue;
   wr_entry_t disp_queue_wr;
   wdb_line_t disp_queue_wdb;
   logic queue_disp_wr_ready;
-  logic queue_disp_rd_retire_valid;
-  port_idx_t queue_disp_rd_retire_port;
   q_view_t [ReadQueueDepth-1:0] queue_sched_rd_view;
   q_view_t [WriteQueueDepth-1:0] queue_sched_wr_view;
   logic [ReadQueueDepth-1:0][ReadQueueDepth-1:0] queue_sched_rd_older;
@@ -83,8 +81,6 @@ module tb_dmc_queue;
       .disp_queue_wr              (disp_queue_wr),
       .disp_queue_wdb             (disp_queue_wdb),
       .queue_disp_wr_ready        (queue_disp_wr_ready),
-      .queue_disp_rd_retire_valid (queue_disp_rd_retire_valid),
-      .queue_disp_rd_retire_port  (queue_disp_rd_retire_port),
       .queue_sched_rd_view        (queue_sched_rd_view),
       .queue_sched_wr_view        (queue_sched_wr_view),
       .queue_sched_rd_older       (queue_sched_rd_older),
@@ -371,8 +367,6 @@ module tb_dmc_queue;
               ));
         rd_model[entry].valid = 1'b0;
         rd_issued++;
-        check(queue_disp_rd_retire_valid && queue_disp_rd_retire_port == rd_model[entry].port,
-              "read issue without its retirement");
       end else begin
         check(wr_model[entry].state == SlotQueued, $sformatf(
               "write %0d issued but not queued", entry));
@@ -389,10 +383,6 @@ module tb_dmc_queue;
         end
       end
     end
-    if (!(last_issue && !last_issue_data.write)) begin
-      check(!queue_disp_rd_retire_valid, "retirement without a read issue");
-    end
-
     // New entries, the write of a cycle ahead of its read
     if (last_wr_alloc) begin
       entry = new_entry(1'b1);

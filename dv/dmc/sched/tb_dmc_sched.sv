@@ -44,7 +44,6 @@ module tb_dmc_sched;
   q_issue_t issue;
   logic [NumBanks-1:0] bank_open;
   row_t [NumBanks-1:0] bank_row;
-  logic [NumPorts-1:0] slot_free;
   logic maint_valid;
   mnt_req_t maint_req;
   logic maint_ack;
@@ -79,7 +78,6 @@ module tb_dmc_sched;
       .sched_queue_issue       (issue),
       .sched_queue_bank_open   (bank_open),
       .sched_queue_bank_row    (bank_row),
-      .disp_sched_slot_free    (slot_free),
       .maint_sched_req_valid   (maint_valid),
       .maint_sched_req         (maint_req),
       .sched_maint_req_ack     (maint_ack),
@@ -267,7 +265,7 @@ module tb_dmc_sched;
   tb_entry_t wr_e[Entries];
   int seq_next;
 
-  // Return slots of the ports
+  // Return lines of the ports, held from issue until the port takes the line
   int outstanding[NumPorts];
   int ret_due[NumPorts][$];
 
@@ -315,7 +313,7 @@ module tb_dmc_sched;
   int reads_by_port[NumPorts];
 
   // Bound in DFI clocks on the wait of an entry, from allocation to its last command
-  function automatic int wait_bound(timing_t t, int age_limit, int return_max);
+  function automatic int wait_bound(timing_t t, int age_limit);
     int pre = max3(int'(t.ras), int'(t.rtp), max2(int'(t.wr_pre), PipeClocks));
     int act = max3(
         max2(int'(t.rp_pb), int'(t.rp_ab)), max2(int'(t.rc), int'(t.rfc_pb)), PipeClocks
@@ -329,7 +327,7 @@ module tb_dmc_sched;
     ) + max3(
         int'(t.ccd), int'(t.ccdmw), PipeClocks
     );
-    int serve = pre + act + col + return_max + PipeClocks + 2 * PipeClocks;
+    int serve = pre + act + col + PipeClocks + 2 * PipeClocks;
     return 8 * (age_limit + 1) + 2 * Entries * serve;
   endfunction
 
@@ -405,14 +403,20 @@ module tb_dmc_sched;
     wr_e[slot] = e;
   endtask
 
-  task automatic alloc_read(dram_loc_t loc, port_idx_t port, axi_id_t id);
-    int slot = free_slot(1'b0);
-    int held = 0;
-    tb_entry_t e = '0;
+  // Return lines a port holds: its queued reads and the issued ones whose line it has not taken
+  function automatic int lines_held(port_idx_t port);
+    int held = outstanding[port];
     for (int i = 0; i < Entries; i++) begin
       held += int'(rd_e[i].queued && rd_e[i].port == port);
     end
-    if (slot < 0 || held >= PortReadCap) return;
+    return held;
+  endfunction
+
+  // Allocate a read only with a return line free for it, as the dispatcher reserves one
+  task automatic alloc_read(dram_loc_t loc, port_idx_t port, axi_id_t id);
+    int slot = free_slot(1'b0);
+    tb_entry_t e = '0;
+    if (slot < 0 || lines_held(port) >= ReturnSlots) return;
     e.used = 1'b1;
     e.queued = 1'b1;
     e.seq = seq_next++;
@@ -766,17 +770,14 @@ module tb_dmc_sched;
     wr_count <= (WriteIdxWidth + 1)'(queued_count(1'b1));
   endtask
 
-  // Return slots come back in order, one a clock per port
+  // Return lines are taken in order, one a clock per port
   task automatic drive_slots();
-    logic [NumPorts-1:0] free = '0;
     for (int p = 0; p < NumPorts; p++) begin
       if (!port_stall[p] && ret_due[p].size() != 0 && ret_due[p][0] <= cycle) begin
         void'(ret_due[p].pop_front());
         outstanding[p]--;
-        free[p] = 1'b1;
       end
     end
-    slot_free <= free;
   endtask
 
   bit traffic_on;
@@ -847,7 +848,6 @@ module tb_dmc_sched;
     seq_req = '0;
     hold = 1'b0;
     stopped = 1'b0;
-    slot_free = '0;
     rd_view = '0;
     wr_view = '0;
     rd_older = '0;
@@ -1008,8 +1008,17 @@ module tb_dmc_sched;
       @(posedge clk);
     end while (free_slot(
         1'b0
-    ) < 0);
+    ) < 0 || lines_held(
+        2'd1
+    ) >= ReturnSlots);
     alloc_read(target, 2'd1, 6'd9);
+    begin
+      bit queued = 1'b0;
+      for (int i = 0; i < Entries; i++) begin
+        queued |= rd_e[i].queued && rd_e[i].loc == target && rd_e[i].port == 2'd1;
+      end
+      check(queued, "read of the urgent write's line not queued");
+    end
     rd_rate = 100;
     check(queued_count(1'b1) == 2 && wr_count <= cfg.wr_low_mark, "writes not below the watermark");
     issued_at = cycle;
@@ -1024,7 +1033,7 @@ module tb_dmc_sched;
       waited++;
     end
     check(waited < 2000, "urgent write never issued under saturated reads");
-    check(waited <= wait_bound(timing, 0, ret_max) / (2 * Entries), $sformatf(
+    check(waited <= wait_bound(timing, 0) / (2 * Entries), $sformatf(
           "urgent write waited %0d clocks", waited));
     $display("tb_dmc_sched: urgent write below the watermark issued after %0d clocks", waited);
     traffic_on = 1'b0;
@@ -1086,7 +1095,7 @@ module tb_dmc_sched;
                 set_random(),
           8);
       profile(60, 40, 30, 10, 16, 8, 32);
-      bound = wait_bound(timing, 8, ret_max);
+      bound = wait_bound(timing, 8);
       bound_check = 1'b1;
       wait_max = 0;
       run_traffic(12000);
@@ -1196,18 +1205,21 @@ module tb_dmc_sched;
   end
 
 
-  // Port 0 keeps its return slots while the other ports and the writes go on
+  // Port 0 keeps its return lines while the other ports and the writes go on. Its queued reads
+  // still issue, so the writes and reads that wait on them go on too.
   task automatic stall_test();
     int reads_before  [NumPorts];
     int writes_before;
     start(set_4266(), 64);
-    profile(60, 10, 0, 0, 8, 8, 32);
+    profile(60, 10, 0, 30, 8, 8, 32);
     port_stall = 4'b0001;
     run_traffic(1000);
     reads_before  = reads_by_port;
     writes_before = writes_issued;
     run_traffic(4000);
-    check(reads_by_port[0] == reads_before[0], "stalled port got reads beyond its slots");
+    check(reads_by_port[0] == reads_before[0], "stalled port got reads beyond its lines");
+    check(outstanding[0] == ReturnSlots, $sformatf(
+          "stalled port holds %0d return lines", outstanding[0]));
     begin
       int others = 0;
       for (int p = 1; p < NumPorts; p++) begin
@@ -1221,8 +1233,9 @@ module tb_dmc_sched;
           "tb_dmc_sched: with port 0 stalled, %0d reads of other ports and %0d writes in 4000 clocks",
           others, writes_issued - writes_before);
     end
-    port_stall = '0;
     drain(20000);
+    port_stall = '0;
+    repeat (100) @(posedge clk);
   endtask
 
   // Reads are answered in port and ID order while writes wait for recovery
