@@ -491,8 +491,9 @@ call for, and ``MR_CMD`` commands, are issued only in Normal. None is issued
 from the start or acceptance of an operation, or the sight of a PHY update
 request, until Normal resumes. One that falls due meanwhile waits, and the debt
 still stays in range, because power-down is entered only with no refresh due
-and left when one falls due, a switch pays the debt itself, and the debt does
-not rise in self-refresh.
+and left when one falls due, a switch and an update pay the debt themselves,
+the PHY keeps updates within the length given under PHY and controller
+updates, and the debt does not rise in self-refresh.
 
 ``CONFIG.REFRESH_ALL_BANK`` chooses REF all banks. Otherwise the controller
 refreshes one bank at a time in bank order. A refresh waits while its bank
@@ -643,31 +644,57 @@ PHY and controller updates
 
 When the PHY raises ``dfi_phyupd_req`` on either channel, the sequencer stops
 issuing on both channels. Commands picked before the request is seen still go,
-at most two DFI clocks after it. Then nothing is issued until the update ends.
-The sequencer waits until no read data is due and no write data is left to
-send, and raises ``dfi_phyupd_ack`` of that channel. It holds
-acknowledge until the PHY drops the request, then resumes. It does this from
-every state. The acknowledge follows the request within ``RL + RDLAT_MAX + 8``
-DFI clocks of the active set plus the command in progress (at most
-``RFC_AB`` in Normal, at most ``FC`` during a switch). From the clock in
-which a request is seen until the update ends, ``dfi_init_start`` stays low. A
-request seen during a switch before ``dfi_init_start`` rises pauses it, and the
-switch continues at the step where it stopped when the update ends, unless the
-MR13 write of step 6 has already gone to either channel, in which case the
+at most two DFI clocks after it. After that only the refreshes of the pay-down
+below are issued until the update ends. The sequencer waits until no read data
+is due and no write data is left to send, pays down the refresh debt, and
+raises ``dfi_phyupd_ack`` of that channel. It holds acknowledge until the PHY
+drops the request, then resumes. It does this from every state. From the clock
+in which a request is seen until the update ends, ``dfi_init_start`` stays
+low. ``STATUS.STATE`` shows PhyUpdate for an update taken in Normal, and keeps
+the running operation's state for one taken during it.
+
+The PHY must drop ``dfi_phyupd_req`` within 32 eighths of the refresh interval
+in force after ``dfi_phyupd_ack`` rises, which is four intervals at any MR4
+rate (2,080 DFI clocks at LPDDR4X-4266 with MR4 at rate 5 to 7). The debt then
+stays in range through the update, whatever it was when the request came,
+because an acknowledge rises only while the debt of both channels is at
+most +24. Before it acknowledges, the sequencer precharges all banks of each channel
+whose debt is above +23 and issues REF all banks to that channel, in either
+refresh mode, until its debt is +23 or below. A request that arrives while the
+other channel's update is acknowledged is acknowledged at once if the debt
+allows, and otherwise after that update has ended and the debt is paid. A
+request in PowerDown is acknowledged there unless the debt needs paying, in
+which case the channels first leave power-down and the state becomes Normal
+and then PhyUpdate. In Reset, Init and SelfRefresh the debt does not rise, and
+the acknowledge does not wait for it.
+
+The acknowledge follows the request within ``RL + RDLAT_MAX + 8`` DFI clocks
+of the active set plus the command in progress (at most ``RFC_AB`` in Normal,
+at most ``FC`` during a switch). A pay-down adds ``RAS + RP_AB`` for the
+precharge and ``RFC_AB + 8`` for each REF all banks, of which there are at
+most nine while ``RFC_AB + 8`` is at most three eighths of the interval in
+force. At LPDDR4X-4266 (``RFC_AB`` 150, ``RAS`` 23, ``RP_AB`` 12, ``RL`` 9,
+``RDLAT_MAX`` 6) the acknowledge therefore comes within 1,650 DFI clocks of
+the request.
+
+A request seen during a switch before ``dfi_init_start`` rises pauses it, and
+the switch continues at the step where it stopped when the update ends, unless
+the MR13 write of step 6 has already gone to either channel, in which case the
 switch is abandoned and the update acknowledged as for a request that arrives
-before the PHY drops ``dfi_init_complete``. A request that arrives while ``dfi_init_start`` is high and before the PHY has
-dropped ``dfi_init_complete`` makes the sequencer abandon the switch as above,
-and it then acknowledges the update. A request that arrives after the drop
-also lowers ``dfi_init_start``; the sequencer waits for the rise of
-``dfi_init_complete``, finishes the clock change and then acknowledges. The
-PHY's clock change is then added to the acknowledge time.
-``STATUS.STATE`` shows PhyUpdate for an update taken in Normal, and keeps the
-running operation's state for one taken during it.
+before the PHY drops ``dfi_init_complete``. A request that arrives while
+``dfi_init_start`` is high and before the PHY has dropped
+``dfi_init_complete`` makes the sequencer abandon the switch as above, and it
+then acknowledges the update. A request that arrives after the drop also
+lowers ``dfi_init_start``. The sequencer waits for the rise of
+``dfi_init_complete``, finishes the clock change and then acknowledges, so the
+PHY's clock change is added to the acknowledge time.
 
 The controller raises ``dfi_ctrlupd_req`` every ``CTRLUPD_INTERVAL`` x 64 DFI
-clocks (0 disables it), after it has stopped issuing and drained the bus, and
-drops it when the PHY has raised and dropped ``dfi_ctrlupd_ack``, or after
-``INIT_RESPONSE`` DFI clocks without an acknowledge. Controller updates do not
+clocks (0 disables it), after it has stopped issuing, drained the bus and paid
+down the debt as for a PHY update, and drops it when the PHY has raised and
+dropped ``dfi_ctrlupd_ack``, or after ``INIT_RESPONSE`` DFI clocks without an
+acknowledge. The PHY must drop ``dfi_ctrlupd_ack`` within 32 eighths of the
+interval in force after ``dfi_ctrlupd_req`` rises. Controller updates do not
 run in power-down or self-refresh.
 
 Refused operations
