@@ -644,10 +644,10 @@ PHY and controller updates
 
 When the PHY raises ``dfi_phyupd_req`` on either channel, the sequencer stops
 issuing on both channels. Commands picked before the request is seen still go,
-at most two DFI clocks after it. After that only the refreshes of the pay-down
-below are issued until the update ends. The sequencer waits until no read data
-is due and no write data is left to send, pays down the refresh debt, and
-raises ``dfi_phyupd_ack`` of that channel. It holds acknowledge until the PHY
+at most two DFI clocks after it. After that, until the update ends, only the
+commands of the debt pay-down below are issued. The sequencer waits until no
+read data is due and no write data is left to send, pays down the refresh
+debt, and raises ``dfi_phyupd_ack`` of that channel. It holds acknowledge until the PHY
 drops the request, then resumes. It does this from every state. From the clock
 in which a request is seen until the update ends, ``dfi_init_start`` stays
 low. ``STATUS.STATE`` shows PhyUpdate for an update taken in Normal, and keeps
@@ -657,25 +657,33 @@ The PHY must drop ``dfi_phyupd_req`` within 32 eighths of the refresh interval
 in force after ``dfi_phyupd_ack`` rises, which is four intervals at any MR4
 rate (2,080 DFI clocks at LPDDR4X-4266 with MR4 at rate 5 to 7). The debt then
 stays in range through the update, whatever it was when the request came,
-because an acknowledge rises only while the debt of both channels is at
-most +24. Before it acknowledges, the sequencer precharges all banks of each channel
-whose debt is above +23 and issues REF all banks to that channel, in either
-refresh mode, until its debt is +23 or below. A request that arrives while the
-other channel's update is acknowledged is acknowledged at once if the debt
-allows, and otherwise after that update has ended and the debt is paid. A
-request in PowerDown is acknowledged there unless the debt needs paying, in
-which case the channels first leave power-down and the state becomes Normal
-and then PhyUpdate. In Reset, Init and SelfRefresh the debt does not rise, and
-the acknowledge does not wait for it.
+because an acknowledge rises only while the debt of both channels is at most
++24. Before it acknowledges, the sequencer precharges all banks of each
+channel whose debt is above +23 and issues REF all banks to that channel, in
+either refresh mode, until its debt is +23 or below. A request that arrives
+while the other channel's update is acknowledged is acknowledged at once if
+the debt allows, and otherwise after that update has ended and the debt is
+paid. In Reset, Init and SelfRefresh the debt does not rise, and the
+acknowledge does not wait for it.
+
+Where no refresh can go, a pay-down first lets the running operation reach a
+point where one can. A request in PowerDown is acknowledged there unless the
+debt needs paying, in which case the channels first leave power-down and the
+state becomes Normal and then PhyUpdate. During a switch, from the MR13 write
+of step 6 to the end of the FC wait that follows the clock change, or the end
+of the abandon path's second FC wait, the switch or the abandon path runs on
+to that point before the debt is paid.
 
 The acknowledge follows the request within ``RL + RDLAT_MAX + 8`` DFI clocks
 of the active set plus the command in progress (at most ``RFC_AB`` in Normal,
 at most ``FC`` during a switch). A pay-down adds ``RAS + RP_AB`` for the
 precharge and ``RFC_AB + 8`` for each REF all banks, of which there are at
 most nine while ``RFC_AB + 8`` is at most three eighths of the interval in
-force. At LPDDR4X-4266 (``RFC_AB`` 150, ``RAS`` 23, ``RP_AB`` 12, ``RL`` 9,
-``RDLAT_MAX`` 6) the acknowledge therefore comes within 1,650 DFI clocks of
-the request.
+force. It also adds the power-down exit, or the rest of a switch's clock
+change up to the end of its FC wait (at most two ``FC`` and two ``MRW``). At
+LPDDR4X-4266 (``RFC_AB`` 150, ``RAS`` 23, ``RP_AB`` 12, ``RL`` 9,
+``RDLAT_MAX`` 6) the acknowledge of a request in Normal or PowerDown
+therefore comes within 1,650 DFI clocks of the request.
 
 A request seen during a switch before ``dfi_init_start`` rises pauses it, and
 the switch continues at the step where it stopped when the update ends, unless
