@@ -30,6 +30,7 @@ rtl/dmc/lnd_dmc_dfi_rd.sv
 rtl/dmc/lnd_dmc_dfi.sv
 rtl/dmc/lnd_dmc_maint.sv
 rtl/dmc/lnd_dmc_seq_pkg.sv
+rtl/dmc/lnd_dmc_seq_pay.sv
 rtl/dmc/lnd_dmc_seq_step.sv
 rtl/dmc/lnd_dmc_seq.sv
 rtl/dmc/lnd_dmc.sv

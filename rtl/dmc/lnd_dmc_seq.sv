@@ -75,9 +75,18 @@ module lnd_dmc_seq
   logic pause_q;
   logic pause_start;
   logic pause_end;
+  logic pause_leave;
   logic [NumChannels-1:0] ack_q;
   logic any_req;
   logic upd_open;
+
+  // Debt pay-down before an acknowledge
+  logic debt_counts;
+  logic debt_over;
+  logic pay_blocked;
+  logic pay_first;
+  logic pay_update;
+  logic ack_ok;
 
   // Idle time and intervals
   logic traffic_pending_q;
@@ -109,6 +118,8 @@ module lnd_dmc_seq
   // Step engine
   logic step_busy;
   logic step_safe;
+  logic step_window;
+  logic step_pay_busy;
   logic step_finish_valid;
   seq_end_t step_finish_code;
   freq_set_t step_active_set;
@@ -193,7 +204,8 @@ module lnd_dmc_seq
   end
 
   // Choose the next program
-  assign launch_ok = !step_busy && !step_finish_valid && !any_req && !pause_q && ack_q == '0;
+  assign launch_ok = !step_busy && !step_finish_valid && !pause_q && ack_q == '0 &&
+      (!any_req || pay_first);
 
   always_comb begin
     launch_valid = 1'b0;
@@ -280,7 +292,18 @@ module lnd_dmc_seq
     end
   end
 
-  // PHY update: pause the steps at a safe point, acknowledge once the bus is drained
+  // Debt above the update limit in a state that counts it
+  assign debt_counts = state_q == SeqNormal || state_q == SeqPowerDown || state_q == SeqSwitch ||
+      state_q == SeqPhyUpdate;
+
+  always_comb begin
+    debt_over = 1'b0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      debt_over = debt_over || (signed'(maint_seq_debt[chan]) > DebtUpdateLimit);
+    end
+  end
+
+  // PHY update: pause the steps at a safe point, acknowledge once the bus is drained and paid
   assign pause_start = !pause_q && any_req && step_safe && !step_finish_valid;
   assign pause_end   = pause_q && !any_req && ack_q == '0;
 
@@ -291,12 +314,22 @@ module lnd_dmc_seq
     end else begin
       if (pause_start) begin
         pause_q <= 1'b1;
-      end else if (pause_end) begin
+      end else if (pause_leave) begin
         pause_q <= 1'b0;
       end
-      ack_q <= dfi_phyupd_req & (ack_q | {NumChannels{pause_q && drained_q}});
+      ack_q <= dfi_phyupd_req & (ack_q | {NumChannels{pause_q && drained_q && ack_ok}});
     end
   end
+
+  // No refresh can go in power-down or in the FC window of a switch. An update that needs a
+  // pay-down there lets the program run on, and power-down is left, before it pauses.
+  assign pay_blocked = state_q == SeqPowerDown || step_window;
+  assign pay_first = any_req && ack_q == '0 && debt_counts && debt_over && pay_blocked;
+  assign pay_update = pause_q && any_req && ack_q == '0 && drained_q && debt_counts && !pay_blocked;
+  assign ack_ok = !debt_counts || (!debt_over && !step_pay_busy);
+
+  // Leave the pause once the pay-down is idle, or early to let a program run on for it
+  assign pause_leave = (pause_end && !step_pay_busy) || (pause_q && pay_first);
 
   // State
   always_comb begin
@@ -313,7 +346,7 @@ module lnd_dmc_seq
       state_d = launch_state;
     end else if (pause_start && !step_busy && state_q == SeqNormal) begin
       state_d = SeqPhyUpdate;
-    end else if (pause_end && !step_busy && state_q == SeqPhyUpdate) begin
+    end else if (pause_leave && !step_busy && state_q == SeqPhyUpdate) begin
       state_d = SeqNormal;
     end
   end
@@ -447,9 +480,13 @@ module lnd_dmc_seq
       .launch_set            (launch_set),
       .pause                 (pause_q),
       .upd_open              (upd_open),
+      .run_on                (pay_first),
+      .pay_update            (pay_update),
       .drained               (drained_q),
       .step_busy             (step_busy),
       .step_safe             (step_safe),
+      .step_window           (step_window),
+      .step_pay_busy         (step_pay_busy),
       .step_finish_valid     (step_finish_valid),
       .step_finish_code      (step_finish_code),
       .step_active_set       (step_active_set),

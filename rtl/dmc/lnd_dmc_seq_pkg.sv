@@ -28,7 +28,7 @@ package lnd_dmc_seq_pkg;
 
   // Step kinds
   //   Drain: schedulers held long enough, data bus idle, no maintenance request open
-  //   RefPay: REF all banks on every channel whose debt is above zero, until none is
+  //   RefPay: REF all banks on every channel whose debt is above the step's limit, until none is
   //   FcWait: the FC time started by MR13 FSP-OP has passed
   typedef enum logic [3:0] {
     StepDrain = 4'd0,
@@ -76,6 +76,11 @@ package lnd_dmc_seq_pkg;
     WaitSettle = 4'd7
   } wait_sel_t;
 
+  // Argument of a pay-down step, and the highest debt an update may begin with
+  localparam logic [3:0] PayToZero = 4'd0;
+  localparam logic [3:0] PayToUpdate = 4'd1;
+  localparam logic signed [7:0] DebtUpdateLimit = 8'sd23;
+
   // Argument of a recover step
   localparam logic [3:0] RecoverAlways = 4'd1;
   localparam logic [3:0] RecoverIfStopped = 4'd0;
@@ -100,6 +105,6 @@ package lnd_dmc_seq_pkg;
   localparam pc_t PcSwitch = 7'd43;
   localparam pc_t PcAbandon = 7'd66;
   localparam pc_t PcCtrlupd = 7'd71;
-  localparam pc_t PcRecover = 7'd74;
+  localparam pc_t PcRecover = 7'd76;
 
 endpackage

@@ -15,9 +15,13 @@ module lnd_dmc_seq_step
     input  freq_set_t                         launch_set,
     input  logic                              pause,
     input  logic                              upd_open,
+    input  logic                              run_on,
+    input  logic                              pay_update,
     input  logic                              drained,
     output logic                              step_busy,
     output logic                              step_safe,
+    output logic                              step_window,
+    output logic                              step_pay_busy,
     output logic                              step_finish_valid,
     output seq_end_t                          step_finish_code,
     output freq_set_t                         step_active_set,
@@ -39,8 +43,7 @@ module lnd_dmc_seq_step
     input  logic      [ NumChannels-1:0]      dfi_ctrlupd_ack
 );
 
-  // Clocks the debt needs to show a refresh, and the set registers to follow a set change
-  localparam logic [2:0] DebtSettle = 3'd4;
+  // Clocks the set registers need to follow a set change
   localparam logic [15:0] SetSettle = 16'd2;
   localparam logic [5:0] TickLast = 6'd63;
 
@@ -109,7 +112,7 @@ module lnd_dmc_seq_step
       // Frequency switch
       7'd43: step = '{kind: StepDrain, cmd: CmdNop, arg: '0};
       7'd44: step = '{kind: StepCmd, cmd: CmdPreAll, arg: 4'(MrNone)};
-      7'd45: step = '{kind: StepRefPay, cmd: CmdRefAb, arg: '0};
+      7'd45: step = '{kind: StepRefPay, cmd: CmdRefAb, arg: PayToZero};
       7'd46: step = '{kind: StepCmd, cmd: CmdMrw, arg: 4'(Mr13WrNext)};
       7'd47: step = '{kind: StepCmd, cmd: CmdMrw, arg: 4'(MrSet1)};
       7'd48: step = '{kind: StepCmd, cmd: CmdMrw, arg: 4'(MrSet2)};
@@ -122,7 +125,7 @@ module lnd_dmc_seq_step
       7'd55: step = '{kind: StepHandshake, cmd: CmdNop, arg: '0};
       7'd56: step = '{kind: StepWait, cmd: CmdNop, arg: 4'(WaitSettle)};
       7'd57: step = '{kind: StepWait, cmd: CmdNop, arg: 4'(WaitFc)};
-      7'd58: step = '{kind: StepRefPay, cmd: CmdRefAb, arg: '0};
+      7'd58: step = '{kind: StepRefPay, cmd: CmdRefAb, arg: PayToZero};
       7'd59: step = '{kind: StepCmd, cmd: CmdMrw, arg: 4'(Mr13Hold)};
       7'd60: step = '{kind: StepCmd, cmd: CmdZqStart, arg: 4'(MrNone)};
       7'd61: step = '{kind: StepWait, cmd: CmdNop, arg: 4'(WaitZqcal)};
@@ -137,12 +140,16 @@ module lnd_dmc_seq_step
       7'd70: step = '{kind: StepEnd, cmd: CmdNop, arg: 4'(EndAbandon)};
       // Controller update and channel recovery
       7'd71: step = '{kind: StepDrain, cmd: CmdNop, arg: '0};
-      7'd72: step = '{kind: StepCtrlupd, cmd: CmdNop, arg: '0};
-      7'd73: step = '{kind: StepEnd, cmd: CmdNop, arg: 4'(EndNormal)};
-      7'd74: step = '{kind: StepDrain, cmd: CmdNop, arg: '0};
-      7'd75: step = '{kind: StepCtrlupd, cmd: CmdNop, arg: '0};
-      7'd76: step = '{kind: StepRecover, cmd: CmdNop, arg: RecoverAlways};
-      7'd77: step = '{kind: StepEnd, cmd: CmdNop, arg: 4'(EndNormal)};
+      7'd72: step = '{kind: StepRefPay, cmd: CmdRefAb, arg: PayToUpdate};
+      7'd73: step = '{kind: StepDrain, cmd: CmdNop, arg: '0};
+      7'd74: step = '{kind: StepCtrlupd, cmd: CmdNop, arg: '0};
+      7'd75: step = '{kind: StepEnd, cmd: CmdNop, arg: 4'(EndNormal)};
+      7'd76: step = '{kind: StepDrain, cmd: CmdNop, arg: '0};
+      7'd77: step = '{kind: StepRefPay, cmd: CmdRefAb, arg: PayToUpdate};
+      7'd78: step = '{kind: StepDrain, cmd: CmdNop, arg: '0};
+      7'd79: step = '{kind: StepCtrlupd, cmd: CmdNop, arg: '0};
+      7'd80: step = '{kind: StepRecover, cmd: CmdNop, arg: RecoverAlways};
+      7'd81: step = '{kind: StepEnd, cmd: CmdNop, arg: 4'(EndNormal)};
       default: step = '{kind: StepEnd, cmd: CmdNop, arg: 4'(EndNormal)};
     endcase
     return step;
@@ -180,7 +187,6 @@ module lnd_dmc_seq_step
   logic [5:0] tick_q;
   logic timer_scaled_q;
   logic [15:0] fc_timer_q;
-  logic [2:0] settle_q;
 
   // Device and PHY state
   logic fsp_q;
@@ -192,15 +198,26 @@ module lnd_dmc_seq_step
   logic [NumChannels-1:0] ctrl_req_q;
   logic [NumChannels-1:0] ctrl_seen_q;
   logic recover_q;
-  logic [NumChannels-1:0] debt_pos_q;
   logic fsp_ahead_q;
   logic ahead_upd_q;
+  logic window_q;
 
   // Requests, and the channels that still owe the command
   logic [NumChannels-1:0] req_valid_q;
   logic [NumChannels-1:0] req_left_q;
   mnt_req_t req_q;
   logic [NumChannels-1:0] req_valid;
+  logic [NumChannels-1:0] step_ack;
+
+  // Debt pay-down
+  logic pay_step;
+  logic pay_go;
+  logic signed [7:0] pay_limit;
+  logic [NumChannels-1:0] pay_req_valid;
+  mnt_req_t pay_req;
+  logic [NumChannels-1:0] pay_left;
+  logic pay_idle;
+  logic pay_done;
 
   // Step decisions
   logic may_act;
@@ -212,13 +229,12 @@ module lnd_dmc_seq_step
   logic finish;
   seq_end_t finish_code;
   logic req_raise;
-  logic [NumChannels-1:0] req_mask;
   mnt_req_t req_d;
   logic timer_load;
   logic [15:0] timer_value;
   logic timer_scaled;
   logic fc_load;
-  logic settle_load;
+  logic fc_passed;
   logic hs_raise;
   logic hs_fail;
   logic hs_commit;
@@ -236,8 +252,8 @@ module lnd_dmc_seq_step
   logic unused_timing;
 
   assign any_req = |dfi_phyupd_req;
-  assign may_act = !pause && !upd_open;
-  assign all_acked = &(~req_left_q | sched_seq_req_ack);
+  assign may_act = !pause && (!upd_open || run_on);
+  assign all_acked = &(~req_left_q | step_ack);
   assign all_dropped = &(dropped_q | ~dfi_init_complete);
   assign all_risen = &dfi_init_complete;
   assign mr_sel = mr_sel_t'(step_q.arg);
@@ -245,7 +261,7 @@ module lnd_dmc_seq_step
   assign mrs = regs_set_mrs[set_q];
   assign next_pc = pc_q + 1'b1;
   assign fsp_moved = busy_q && step_q.kind == StepCmd && step_q.cmd == CmdMrw &&
-      mr_sel == Mr13OpNext && (req_left_q & sched_seq_req_ack) != '0;
+      mr_sel == Mr13OpNext && (req_left_q & step_ack) != '0;
 
   // Operand of the step's command
   always_comb begin
@@ -343,9 +359,7 @@ module lnd_dmc_seq_step
     finish = 1'b0;
     finish_code = seq_end_t'(step_q.arg);
     req_raise = 1'b0;
-    req_mask = '1;
     timer_load = 1'b0;
-    settle_load = 1'b0;
     hs_raise = 1'b0;
     hs_fail = 1'b0;
     hs_commit = 1'b0;
@@ -375,24 +389,7 @@ module lnd_dmc_seq_step
           end
         end
 
-        StepRefPay: begin
-          if (phase_q == PhaseStart) begin
-            if (settle_q == '0 && may_act) begin
-              if (|debt_pos_q) begin
-                req_raise = 1'b1;
-                req_mask  = debt_pos_q;
-                phase_en  = 1'b1;
-                phase_d   = PhaseWait;
-              end else begin
-                step_next = 1'b1;
-              end
-            end
-          end else if (all_acked) begin
-            settle_load = 1'b1;
-            phase_en = 1'b1;
-            phase_d = PhaseStart;
-          end
-        end
+        StepRefPay: step_next = may_act && pay_done;
 
         StepWait: begin
           if (phase_q == PhaseStart) begin
@@ -412,7 +409,7 @@ module lnd_dmc_seq_step
             // could then end outside tFC of the MR13 write
             if (prog_switch_q && ahead_upd_q) begin
               step_jump = 1'b1;
-            end else if (may_act) begin
+            end else if (may_act && !any_req) begin
               hs_raise = 1'b1;
               timer_load = 1'b1;
               phase_en = 1'b1;
@@ -543,20 +540,40 @@ module lnd_dmc_seq_step
     end
   end
 
-  // Debt above zero, and the clocks until a refresh shows in it
+  // Pay the debt down for a pay-down step, or for a PHY update before its acknowledge
+  assign pay_step = busy_q && may_act && step_q.kind == StepRefPay;
+  assign pay_go = pay_step || pay_update;
+  assign pay_limit = (pay_step && step_q.arg == PayToZero) ? 8'sd0 : DebtUpdateLimit;
+
+  lnd_dmc_seq_pay u_pay (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pay_go                (pay_go),
+      .pay_limit             (pay_limit),
+      .maint_seq_debt        (maint_seq_debt),
+      .sched_seq_banks_closed(sched_seq_banks_closed),
+      .pay_ack               (sched_seq_req_ack & pay_left),
+      .pay_req_valid         (pay_req_valid),
+      .pay_req               (pay_req),
+      .pay_left              (pay_left),
+      .pay_idle              (pay_idle),
+      .pay_done              (pay_done)
+  );
+
+  // Acknowledges of the pay-down's requests are its own
+  assign step_ack = sched_seq_req_ack & ~pay_left;
+
+  // From the MR13 write that moves FSP-OP until the FC wait after it, no other command can go
+  assign fc_passed = busy_q && !pause && step_q.kind == StepWait && wait_sel == WaitFc &&
+      phase_q != PhaseStart && timer_q == '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      debt_pos_q <= '0;
-      settle_q   <= '0;
-    end else begin
-      for (int chan = 0; chan < NumChannels; chan++) begin
-        debt_pos_q[chan] <= !maint_seq_debt[chan][7] && (maint_seq_debt[chan] != '0);
-      end
-      if (settle_load) begin
-        settle_q <= DebtSettle;
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 1'b1;
-      end
+      window_q <= 1'b0;
+    end else if (launch_valid || fc_passed) begin
+      window_q <= 1'b0;
+    end else if (fsp_moved) begin
+      window_q <= 1'b1;
     end
   end
 
@@ -569,19 +586,19 @@ module lnd_dmc_seq_step
       req_q <= '0;
     end else begin
       if (req_raise) begin
-        req_valid_q <= req_mask;
-        req_left_q <= req_mask;
+        req_valid_q <= '1;
+        req_left_q <= '1;
         req_q <= req_d;
       end else begin
-        req_valid_q <= req_left_q & ~sched_seq_req_ack & {NumChannels{may_act}};
-        req_left_q  <= req_left_q & ~sched_seq_req_ack;
+        req_valid_q <= req_left_q & ~step_ack & {NumChannels{may_act}};
+        req_left_q  <= req_left_q & ~step_ack;
       end
     end
   end
 
   // A scheduler that picked the request in the clock it was withdrawn acknowledges it a clock
   // later, so the request shows valid with that acknowledge
-  assign req_valid = req_valid_q | (req_left_q & sched_seq_req_ack);
+  assign req_valid = req_valid_q | (req_left_q & step_ack);
 
   // FSP-OP moved on a channel and the clock change not yet started, and an update seen then
   always_ff @(posedge clk or negedge rst_n) begin
@@ -675,8 +692,10 @@ module lnd_dmc_seq_step
   end
 
   assign step_busy = busy_q;
-  assign step_safe = !busy_q || (req_valid == '0 && !init_start_q && ctrl_req_q == '0 &&
-                                 !(step_q.kind == StepHandshake && phase_q != PhaseStart));
+  assign step_safe = !run_on && pay_left == '0 && (!busy_q || (req_valid == '0 && !init_start_q &&
+      ctrl_req_q == '0 && !(step_q.kind == StepHandshake && phase_q != PhaseStart)));
+  assign step_window = window_q;
+  assign step_pay_busy = !pay_idle;
   assign step_finish_valid = finish_valid_q;
   assign step_finish_code = finish_code_q;
   assign step_active_set = active_set_q;
@@ -685,10 +704,10 @@ module lnd_dmc_seq_step
   assign step_frequency = frequency_q;
   assign step_ctrlupd_req = ctrl_req_q;
   assign seq_dfi_recover = recover_q;
-  assign seq_sched_req_valid = req_valid;
+  assign seq_sched_req_valid = req_valid | pay_req_valid;
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_req
-    assign seq_sched_req[chan] = req_q;
+    assign seq_sched_req[chan] = pay_left[chan] ? pay_req : req_q;
   end
 
   // Fields the sequencer does not read

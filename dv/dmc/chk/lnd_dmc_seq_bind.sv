@@ -15,5 +15,6 @@ bind lnd_dmc_seq lnd_dmc_seq_chk u_lnd_dmc_seq_chk (
     .dfi_init_complete  (dfi_init_complete),
     .dfi_phyupd_req     (dfi_phyupd_req),
     .dfi_phyupd_ack     (dfi_phyupd_ack),
-    .dfi_ctrlupd_req    (dfi_ctrlupd_req)
+    .dfi_ctrlupd_req    (dfi_ctrlupd_req),
+    .maint_seq_debt     (maint_seq_debt)
 );

@@ -17,10 +17,35 @@ module lnd_dmc_seq_chk
     input logic       [NumChannels-1:0]                   dfi_init_complete,
     input logic       [NumChannels-1:0]                   dfi_phyupd_req,
     input logic       [NumChannels-1:0]                   dfi_phyupd_ack,
-    input logic       [NumChannels-1:0]                   dfi_ctrlupd_req
+    input logic       [NumChannels-1:0]                   dfi_ctrlupd_req,
+    input logic       [NumChannels-1:0][             7:0] maint_seq_debt
 );
 
   localparam mr_addr_t Mr13Addr = 6'd13;
+  localparam logic signed [7:0] DebtAtAck = 8'sd24;
+  localparam logic signed [7:0] DebtPayFrom = 8'sd23;
+
+  // Debt that counts, and whether a pay-down may let a program run on through an update request
+  logic debt_counts;
+  logic debt_ack_ok;
+  logic debt_over;
+
+  assign debt_counts = seq_state == SeqNormal || seq_state == SeqPowerDown ||
+      seq_state == SeqSwitch || seq_state == SeqPhyUpdate;
+
+  always_comb begin
+    debt_ack_ok = 1'b1;
+    debt_over   = 1'b0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      debt_ack_ok = debt_ack_ok && (signed'(maint_seq_debt[chan]) <= DebtAtAck);
+      debt_over   = debt_over || (signed'(maint_seq_debt[chan]) > DebtPayFrom);
+    end
+  end
+
+  // Commands of a debt pay-down
+  function automatic logic is_pay(mnt_req_t req);
+    return req.kind == CmdPreAll || req.kind == CmdRefAb;
+  endfunction
 
   // Last two MR13 operands and the last command of each channel
   mr_data_t [NumChannels-1:0] mr13_last_q;
@@ -46,9 +71,11 @@ module lnd_dmc_seq_chk
     end
   end
 
-  // Requests withdrawn for a PHY update, and their payload
+  // Requests withdrawn for a PHY update, and their payload. A pay-down decides its commands
+  // afresh after an update, so its precharges and refreshes are left out.
   logic [NumChannels-1:0] withdrawn_q;
   mnt_req_t [NumChannels-1:0] withdrawn_req_q;
+  logic run_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,13 +83,27 @@ module lnd_dmc_seq_chk
       withdrawn_req_q <= '0;
     end else begin
       for (int chan = 0; chan < NumChannels; chan++) begin
-        if (seq_sched_req_valid[chan] && !sched_seq_req_ack[chan] && (|dfi_phyupd_req)) begin
+        if (seq_sched_req_valid[chan] && is_pay(seq_sched_req[chan])) begin
+          withdrawn_q[chan] <= withdrawn_q[chan];
+        end else if (seq_sched_req_valid[chan] && !sched_seq_req_ack[chan] &&
+                     (|dfi_phyupd_req)) begin
           withdrawn_q[chan] <= 1'b1;
           withdrawn_req_q[chan] <= seq_sched_req[chan];
         end else if (seq_sched_req_valid[chan]) begin
           withdrawn_q[chan] <= 1'b0;
         end
       end
+    end
+  end
+
+  // A program may run on through an update request while a pay-down waits for power-down to end
+  // or for the FC window of a switch to pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_on_q <= 1'b0;
+    end else begin
+      run_on_q <= !(|dfi_phyupd_ack) && debt_over &&
+          (seq_state == SeqPowerDown || seq_state == SeqSwitch);
     end
   end
 
@@ -118,17 +159,35 @@ module lnd_dmc_seq_chk
       $error("lnd_dmc_seq: request dropped or changed before its acknowledge on channel %0d", chan);
 
     // From the clock after a PHY update request only the acknowledge of a request picked before
-    // it shows a request
+    // it shows a request, or before the acknowledge a command of the debt pay-down or of a
+    // program that runs on for it
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         |dfi_phyupd_req
-    ) || (|dfi_phyupd_ack) |-> !seq_sched_req_valid[chan] || sched_seq_req_ack[chan])
+    ) || (|dfi_phyupd_ack) |-> !seq_sched_req_valid[chan] || sched_seq_req_ack[chan] ||
+        (!(|dfi_phyupd_ack) && (is_pay(
+        seq_sched_req[chan]
+    ) || run_on_q)))
     else $error("lnd_dmc_seq: command requested after a PHY update request on channel %0d", chan);
 
     // A withdrawn request comes back unchanged
     assert property (@(posedge clk) disable iff (!rst_n)
-        withdrawn_q[chan] && seq_sched_req_valid[chan] |-> seq_sched_req[chan] == withdrawn_req_q[
-        chan])
+        withdrawn_q[chan] && seq_sched_req_valid[chan] && !is_pay(
+        seq_sched_req[chan]
+    ) && !is_pay(
+        withdrawn_req_q[chan]
+    ) |-> seq_sched_req[chan] == withdrawn_req_q[chan])
     else $error("lnd_dmc_seq: withdrawn request came back changed on channel %0d", chan);
+
+    // An update acknowledge, or a controller update request, rises only with the debt paid
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        dfi_phyupd_ack[chan]
+    ) && debt_counts |-> debt_ack_ok)
+    else $error("lnd_dmc_seq: dfi_phyupd_ack raised on channel %0d with the debt above +24", chan);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        dfi_ctrlupd_req[chan]
+    ) && debt_counts |-> debt_ack_ok)
+    else $error("lnd_dmc_seq: dfi_ctrlupd_req raised on channel %0d with the debt above +24", chan);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         seq_sched_req_valid[chan] && sched_seq_req_ack[chan] |=> !seq_sched_req_valid[chan])

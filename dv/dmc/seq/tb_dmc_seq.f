@@ -1,5 +1,6 @@
 rtl/dmc/lnd_dmc_pkg.sv
 rtl/dmc/lnd_dmc_seq_pkg.sv
+rtl/dmc/lnd_dmc_seq_pay.sv
 rtl/dmc/lnd_dmc_seq_step.sv
 rtl/dmc/lnd_dmc_seq.sv
 dv/dmc/chk/lnd_dmc_seq_chk.sv

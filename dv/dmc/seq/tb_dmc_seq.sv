@@ -255,6 +255,7 @@ module tb_dmc_seq;
   int debt_tick;
   int debt_min_seen;
   int debt_max_seen;
+  int debt_peak;
   bit maint_on;
   bit maint_raise_mrr[NumChannels];
 
@@ -315,7 +316,11 @@ module tb_dmc_seq;
               CmdPde: cke_high[chan] = 0;
               CmdPdx: cke_high[chan] = 1;
               CmdPreAll: banks_closed[chan] <= 1'b1;
-              CmdRefAb: debt[chan] -= 8;
+              CmdRefAb: begin
+                check(banks_closed[chan], $sformatf("REF all banks with a bank open on ch%0d", chan
+                      ));
+                debt[chan] -= 8;
+              end
               default: ;
             endcase
           end else if (wait_left[chan] == 0) begin
@@ -374,6 +379,7 @@ module tb_dmc_seq;
       for (int chan = 0; chan < NumChannels; chan++) begin
         if (debt[chan] < debt_min_seen) debt_min_seen = debt[chan];
         if (debt[chan] > debt_max_seen) debt_max_seen = debt[chan];
+        if (debt[chan] > debt_peak) debt_peak = debt[chan];
       end
     end
   end
@@ -452,30 +458,48 @@ module tb_dmc_seq;
     end
   end
 
-  // PHY model: update requests
+  // PHY model: update requests. With a channel's debt above +23 the acknowledge also waits for
+  // the pay-down, and it then rises with the debt at most +24.
   int upd_bound;
   int upd_wait_max;
   int upd_count;
+  int upd_paid;
+  longint upd_ack_at;
+  longint upd_fall_at[NumChannels];
 
-  task automatic phy_update(input int chan, input int hold_clocks);
+  task automatic phy_update(input int chan, input int hold_clocks, input int extra = 0);
     int waited;
+    int pay_bound;
+    bit pay;
+    timing_t t;
+    t = set_timing[active_model];
     dfi_phyupd_req[chan] <= 1'b1;
     upd_count++;
-    upd_bound = int'(set_timing[active_model].rl) + int'(set_timing[active_model].rdlat_max) + 8 +
-        (set_timing[active_model].fc > 16'(set_timing[active_model].rfc_ab) ?
-         int'(set_timing[active_model].fc) : int'(set_timing[active_model].rfc_ab));
+    upd_bound = int'(t.rl) + int'(t.rdlat_max) + 8 +
+        (t.fc > 16'(t.rfc_ab) ? int'(t.fc) : int'(t.rfc_ab)) + extra;
+    pay_bound = int'(t.ras) + int'(t.rp_ab) + 9 * (int'(t.rfc_ab) + 8) + 2 * int'(t.fc) +
+        2 * int'(t.mrw) + int'(t.xp) + int'(t.cke);
+    pay = 0;
     waited = 0;
     do begin
+      if (debt_counts(seq_state) && (debt[0] > 23 || debt[1] > 23)) pay = 1;
       @(posedge clk);
       waited++;
-    end while (!dfi_phyupd_ack[chan] && waited < upd_bound + 50);
+    end while (!dfi_phyupd_ack[chan] && waited < upd_bound + pay_bound + 50);
+    upd_ack_at = cycle;
     check(dfi_phyupd_ack[chan], $sformatf(
           "no dfi_phyupd_ack on channel %0d in %0d clocks", chan, waited));
-    check(waited <= upd_bound, $sformatf(
-          "dfi_phyupd_ack after %0d clocks, bound %0d", waited, upd_bound));
+    check(waited <= upd_bound + (pay ? pay_bound : 0), $sformatf(
+          "dfi_phyupd_ack after %0d clocks, bound %0d", waited, upd_bound + (pay ? pay_bound : 0)));
+    if (debt_counts(seq_state)) begin
+      check(debt[0] <= 24 && debt[1] <= 24, $sformatf(
+            "dfi_phyupd_ack on channel %0d at debt %0d and %0d", chan, debt[0], debt[1]));
+    end
+    if (pay) upd_paid++;
     if (waited > upd_wait_max) upd_wait_max = waited;
     repeat (hold_clocks) @(posedge clk);
     dfi_phyupd_req[chan] <= 1'b0;
+    upd_fall_at[chan] = cycle;
     @(posedge clk);
     @(posedge clk);
     check(!dfi_phyupd_ack[chan], "dfi_phyupd_ack held after the request fell");
@@ -826,7 +850,7 @@ module tb_dmc_seq;
         if (log_cmds[chan][pos].kind != CmdRefAb) continue;
         check(log_cmds[chan][pos].debt_ack > 0, $sformatf(
               "%s ch%0d: REF all banks at debt %0d", what, chan, log_cmds[chan][pos].debt_ack));
-        check(pos < pos_wr || pos > pos_op, $sformatf(
+        check(pos < pos_wr || pos > pos_op || log_cmds[chan][pos].debt_raise > 23, $sformatf(
               "%s ch%0d: REF all banks inside the mode-register writes", what, chan));
       end
       check(log_cmds[chan][pos_wr].debt_raise <= 1, $sformatf(
@@ -888,6 +912,16 @@ module tb_dmc_seq;
       overhead_runs++;
     end
   endtask
+
+  // REF all banks of a channel acknowledged from an index up to a clock
+  function automatic int refs_until(int chan, int from, longint last_ack);
+    int count;
+    count = 0;
+    for (int pos = from; pos < log_cmds[chan].size(); pos++) begin
+      if (log_cmds[chan][pos].kind == CmdRefAb && log_cmds[chan][pos].ack <= last_ack) count++;
+    end
+    return count;
+  endfunction
 
   // Reset and initialize
   task automatic apply_reset();
@@ -1089,6 +1123,8 @@ module tb_dmc_seq;
     overhead_runs = 0;
     debt_min_seen = 0;
     debt_max_seen = 0;
+    debt_peak = 0;
+    upd_paid = 0;
     hold_fall = NeverAt;
     dfi_phyupd_req = '0;
     program_sets();
@@ -1227,6 +1263,109 @@ module tb_dmc_seq;
     end
     traffic_percent = 0;
     check(queue_cmds_held == 0, $sformatf("%0d queue commands issued while held", queue_cmds_held));
+
+    // PHY updates that begin with the debt above +23, with an eighth every 8 clocks
+    $display("tb_dmc_seq: PHY updates that need a pay-down");
+    begin
+      int from[NumChannels];
+      int refs[NumChannels];
+      int target;
+      int pos;
+      maint_on = 0;
+      debt_period = 8;
+
+      // The longest update at +48 and +47 with banks open
+      traffic_percent = 30;
+      wait_clocks(60);
+      for (int chan = 0; chan < NumChannels; chan++) from[chan] = log_cmds[chan].size();
+      set_debt(48, 47);
+      debt_peak = 0;
+      phy_update(0, 32 * debt_period);
+      for (int chan = 0; chan < NumChannels; chan++)
+      refs[chan] = refs_until(chan, from[chan], upd_ack_at);
+      $display(
+          "tb_dmc_seq: update of %0d clocks at +48 and +47: %0d and %0d REF all banks, debt peak %0d",
+          32 * debt_period, refs[0], refs[1], debt_peak);
+      check(refs[0] >= 3 && refs[1] >= 3,
+            "longest update at +48: debt not paid before the acknowledge");
+      check(debt_peak <= 64, $sformatf("longest update at +48: debt %0d", debt_peak));
+      traffic_percent = 0;
+      set_debt(0, 0);
+
+      // A request while the other channel's update runs waits for its end and a pay-down
+      wait_clocks(20);
+      for (int chan = 0; chan < NumChannels; chan++) from[chan] = log_cmds[chan].size();
+      set_debt(20, 18);
+      debt_peak = 0;
+      fork
+        phy_update(0, 200);
+        begin
+          wait (dfi_phyupd_ack[0] === 1'b1);
+          wait_clocks(60);
+          phy_update(1, 20, 200);
+        end
+      join
+      check(upd_ack_at > upd_fall_at[0], "second update acknowledged during the first at debt +27");
+      check(refs_until(0, from[0], upd_ack_at) >= 1 && refs_until(0, from[0], upd_fall_at[0]) == 0,
+            "second update: debt not paid between the updates");
+      check(debt_peak <= 64, $sformatf("two updates: debt %0d", debt_peak));
+      set_debt(0, 0);
+
+      // A request in power-down with the debt at +30 leaves power-down first
+      debt_period = 100000;
+      set_debt(-10, -10);
+      cfg.pd_idle = 16'd20;
+      for (int chan = 0; chan < NumChannels; chan++) from[chan] = log_cmds[chan].size();
+      wait_state(SeqPowerDown, "PD entry before an update at +30");
+      wait (log_cmds[0].size() > from[0] && log_cmds[1].size() > from[1]);
+      wait_clocks(10);
+      for (int chan = 0; chan < NumChannels; chan++) from[chan] = log_cmds[chan].size();
+      set_debt(30, 10);
+      phy_update(1, 10);
+      pos = find_cmd(0, from[0], CmdRefAb, -1, 0);
+      check(find_cmd(0, from[0], CmdPdx, -1, 0) == from[0] && pos != Never && ack_of(0, pos
+            ) <= upd_ack_at && refs_until(1, from[1], upd_ack_at) == 0,
+            "update in power-down at +30: not PDX and REF all banks of channel 0 first");
+      cfg.pd_idle = 16'd0;
+      set_debt(0, 0);
+
+      // A request in the FC window of a switch at +40 lets the abandon path run on
+      debt_period = 37;
+      target = (active_model + 1) % NumFreqSets;
+      for (int chan = 0; chan < NumChannels; chan++) from[chan] = log_cmds[chan].size();
+      fork
+        run_switch(target, 0, "switch with an update at +40 after FSP-OP moved");
+        begin
+          do
+          @(posedge clk);
+          while (!(req_ack[0] && req[0].kind == CmdMrw && int'(req[0].ma) == 13 &&
+                   int'(req[0].op) == mr13(
+              1 - fsp_model, 1 - fsp_model, 1
+          )));
+          set_debt(40, 40);
+          phy_update(0, 10);
+        end
+      join
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        pos = find_mr13(chan, from[chan], mr13(fsp_model, fsp_model, 1));
+        check(pos != Never && ack_of(chan, pos) < upd_ack_at && refs_until(chan, pos, upd_ack_at
+              ) >= 1, $sformatf(
+              "update at +40 after FSP-OP moved: ch%0d not back on the old point and paid", chan));
+      end
+      set_debt(0, 0);
+
+      // A controller update at +40 pays first
+      for (int chan = 0; chan < NumChannels; chan++) from[chan] = log_cmds[chan].size();
+      set_debt(40, 10);
+      cfg.ctrlupd_interval = 24'd1;
+      wait (dfi_ctrlupd_req[0] === 1'b1);
+      cfg.ctrlupd_interval = 24'd0;
+      check(debt[0] <= 24 && refs_until(0, from[0], cycle) >= 1 && refs_until(1, from[1], cycle
+            ) == 0, $sformatf("controller update at +40 raised at debt %0d", debt[0]));
+      wait_state(SeqNormal, "after a controller update at +40");
+      set_debt(0, 0);
+      maint_on = 1;
+    end
 
     // Refusals while operations run
     $display("tb_dmc_seq: refusals while operations run");
@@ -1507,8 +1646,8 @@ module tb_dmc_seq;
         "tb_dmc_seq: %0d init done, %0d switches done, %0d PHY failures, %0d refusals, %0d SR entries",
         count_init_done, count_switch_done, count_phy_fail, count_refused, count_sr_entered);
     $display(
-        "tb_dmc_seq: %0d PHY handshakes answered, %0d PHY updates (longest acknowledge %0d), %0d controller updates",
-        hs_answers, upd_count, upd_wait_max, ctrlupd_count);
+        "tb_dmc_seq: %0d PHY handshakes answered, %0d PHY updates (%0d paid down first, longest acknowledge %0d), %0d controller updates",
+        hs_answers, upd_count, upd_paid, upd_wait_max, ctrlupd_count);
     $display(
         "tb_dmc_seq: %0d requests withdrawn for an update, %0d switches abandoned for an update seen after FSP-OP moved",
         withdrawals, abandons_seen);
