@@ -622,3 +622,17 @@ says otherwise. The protocol model runs are those of ``make model``
      - low
      - Budget corrected. tRRD and tFAW are per frequency set.
      - ``dmc_perf_random`` and ``dmc_perf_slow``
+   * - D15
+     - MR4 reads rate 7 at the 4266 set and the PHY holds ``dfi_phyupd_req``
+       2,000 DFI clocks after the acknowledge, requested when channel B owes
+       +47.8. Refresh waits through the update and the debt reaches 65.5.
+     - medium
+     - The PHY update paragraph limits an update to 32 eighths of the
+       interval in force. Before the acknowledge, and before a controller
+       update, the sequencer precharges and issues REF all banks until the
+       debt of each channel is +23 or below, leaving power-down or finishing
+       a switch's FC wait first where no refresh can go.
+     - ``dmc_phyupd_long``; ``dmc_seq`` (longest update at +48, a request
+       during another update, in power-down, in the FC window and a
+       controller update at +40); the sequencer checker's assertion on the
+       debt at each acknowledge

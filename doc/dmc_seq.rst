@@ -16,10 +16,12 @@ the specification leaves open.
 Structure
 ---------
 
-The unit has two modules. The state unit decides which operation runs next,
+The unit has three modules. The state unit decides which operation runs next,
 takes or refuses software requests, times idle periods and answers PHY
 updates. The step engine runs one program at a time out of a constant step
-table, issuing requests, timing waits and running the DFI handshakes.
+table, issuing requests, timing waits and running the DFI handshakes. The
+pay-down unit inside it issues the precharges and refreshes that bring the
+debt down to a limit.
 
 .. list-table::
    :header-rows: 1
@@ -28,17 +30,22 @@ table, issuing requests, timing waits and running the DFI handshakes.
      - Contents
    * - ``lnd_dmc_seq``
      - Operation intake and refusals, state, scheduler hold, power-down,
-       self-refresh and controller-update timers, PHY update pause and
-       acknowledge, events
+       self-refresh and controller-update timers, PHY update pause, pay-down
+       and acknowledge, events
    * - ``lnd_dmc_seq_step``
      - Step table and program counter, scheduler requests, wait and FC timers,
-       debt pay-down, ``dfi_init_start`` handshake, controller-update
-       handshake, ``dfi_reset_n``, set point and active set
+       ``dfi_init_start`` handshake, controller-update handshake,
+       ``dfi_reset_n``, set point and active set
+   * - ``lnd_dmc_seq_pay``
+     - Debt pay-down: precharge all and REF all banks of the channels above
+       the limit, and the settle time of the debt
    * - ``lnd_dmc_seq_pkg``
      - Programs, end codes, step kinds, mode-register operands, wait lengths
        and the first step of each program
 
-Every output except ``dfi_init_start`` and ``seq_sched_req_valid`` is a flop. The step table is read
+Every output except ``dfi_init_start``, ``seq_sched_req_valid`` and
+``seq_sched_req``, which chooses between the step engine's and the pay-down's
+request flops, is a flop. The step table is read
 through the registered program counter, so a step costs one clock to enter.
 Timers count down, and every compare against a register field is either on a
 flop or feeds a flop, which keeps the unit within the ``core_clk`` budget of
@@ -114,8 +121,9 @@ so the maintenance units, which act only in Normal, never mix their commands
 into a program.
 
 The sequencer sends every command to both schedulers in the same clock and a
-step ends when both have acknowledged it. The one exception is REF all banks
-during a switch, which goes only to the channels whose debt is above zero.
+step ends when both have acknowledged it. The one exception is the pay-down,
+whose precharges and refreshes go only to the channels whose debt is above its
+limit.
 
 Drain
 ~~~~~
@@ -130,9 +138,8 @@ returns, and one left open by a pending operation waits in Normal until the
 hold falls. Maintenance commands therefore never run in any step of a program,
 and the debt is kept in range by the programs themselves: power-down is entered
 with no refresh due and left when one falls due, a switch pays the debt before
-and after the clock change, self-refresh does not count it, and a controller
-update holds the schedulers for its drain and at most ``INIT_RESPONSE`` clocks
-of handshake.
+and after the clock change, self-refresh does not count it, and PHY and
+controller updates begin with the debt at +23 or below.
 
 Programs
 ~~~~~~~~
@@ -169,13 +176,12 @@ acknowledged. The scheduler adds its own timing rules on top.
        ZQCAL LATCH; wait ``ZQLAT``; Normal
    * - Frequency switch
      - Switch
-     - drain; PREA; REF all banks until the debt is zero or below; MRW MR13
-       (FSP-WR to the other point, VRCG 1); MRW MR1 to MR22 of the target;
-       MRW MR13 (FSP-OP and FSP-WR to the other point, VRCG 1), which starts
-       the FC timer; handshake with the target; two clocks; wait ``FC`` of the
-       target; REF all banks until the debt is zero or below; MRW MR13 (VRCG
-       0); ZQCAL START; wait ``ZQCAL``; ZQCAL LATCH; wait ``ZQLAT``; Normal
-       with ``switch_done``
+     - drain; PREA; pay-down to zero; MRW MR13 (FSP-WR to the other point,
+       VRCG 1); MRW MR1 to MR22 of the target; MRW MR13 (FSP-OP and FSP-WR to
+       the other point, VRCG 1), which starts the FC timer; handshake with the
+       target; two clocks; wait ``FC`` of the target; pay-down to zero; MRW
+       MR13 (VRCG 0); ZQCAL START; wait ``ZQCAL``; ZQCAL LATCH; wait
+       ``ZQLAT``; Normal with ``switch_done``
    * - Abandoned switch
      - Switch
      - wait until ``FC`` has passed since the FSP-OP write; MRW MR13 (old
@@ -183,10 +189,11 @@ acknowledged. The scheduler adds its own timing rules on top.
        ``phy_fail``
    * - Controller update
      - PhyUpdate
-     - drain; controller-update handshake; Normal
+     - drain; pay-down to +23; drain; controller-update handshake; Normal
    * - Recovery
      - PhyUpdate
-     - drain; controller-update handshake; ``seq_dfi_recover``; Normal
+     - drain; pay-down to +23; drain; controller-update handshake;
+       ``seq_dfi_recover``; Normal
 
 The two set points alternate. The unit keeps the FSP-OP in use, sets it to 0
 at initialization and flips it when a switch's clock change completes. MR13
@@ -218,12 +225,13 @@ acknowledges it a clock later, and ``seq_sched_req_valid`` shows high with that
 acknowledge, which is why this output is not a flop. The engine pauses at the
 first point with no request showing, no handshake between the rise of
 ``dfi_init_start`` and the rise of ``dfi_init_complete``, and no controller
-update running. From there the sequencer drains and raises ``dfi_phyupd_ack``
-on each channel that requests, holds it until that request falls, and
-continues the program where it stopped once no request and no acknowledge is
-left. A withdrawn request is raised again, with the same payload, to the
-channels that have not acknowledged it. Timers keep running while the engine is
-paused.
+update running. From there the sequencer drains, pays the debt down (see Debt
+pay-down) and raises ``dfi_phyupd_ack`` on each channel that requests, holds it
+until that request falls, and continues the program where it stopped once no
+request and no acknowledge is left. A withdrawn request is raised again, with
+the same payload, to the channels that have not acknowledged it, except that a
+pay-down decides its next command afresh. Timers keep running while the engine
+is paused.
 
 A request seen during a switch after the MR13 write that moves FSP-OP has been
 acknowledged on either channel, and before ``dfi_init_start`` rises, abandons
@@ -251,7 +259,7 @@ at the PHY.
 The schedulers are held from the clock after the request is seen, also when a
 program ends in that clock, so no queue work, maintenance or idle close is
 picked after it. The acknowledge comes about seven clocks plus the drain after
-the request, plus the command in progress.
+the request, plus the command in progress and the pay-down.
 
 Controller update and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -320,14 +328,52 @@ recovery and self-refresh entry, and the others are refused.
 
 A request is also refused while another accepted request waits to start.
 
-Refresh during a switch
-~~~~~~~~~~~~~~~~~~~~~~~
+Debt pay-down
+~~~~~~~~~~~~~
 
-Before the first MR13 write, REF all banks is sent to every channel whose
-debt is above zero, and repeated until no channel's debt is. The debt is read
-again four clocks after each acknowledge, which is when the maintenance unit
-shows the refresh. The same loop runs after the FC wait, so a debt that rose
-during a slow clock change is paid in full before VRCG is restored.
+The pay-down unit lowers the debt of every channel to a limit. In each round it
+takes the channels whose debt is above the limit, sends PREA to those of them
+with a bank open and waits until their banks show closed, then sends REF all
+banks to all of them. It reads the debt again four clocks after the refresh is
+acknowledged, which is when the maintenance unit shows it, and stops when no
+channel is above the limit. A request of the unit that is withdrawn for an
+update is dropped two clocks later, once a late acknowledge can no longer come,
+and the next round decides again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - User
+     - Limit
+     - When
+   * - Frequency switch
+     - 0
+     - The pay-down steps before the first MR13 write and after the FC wait
+   * - Controller update, recovery
+     - +23
+     - The pay-down step between the two drains
+   * - PHY update
+     - +23
+     - While the engine is paused and drained, before any acknowledge is
+       raised, in Normal, PhyUpdate and Switch
+
+In Normal, PowerDown, Switch and PhyUpdate, the states that count the debt, an
+update's acknowledge rises only while the unit is idle and the debt of both
+channels is +23 or below. The debt is therefore at most +24 in the clock the
+acknowledge shows, and at most +57 at the end of an update of 32 eighths. A
+request that arrives while the other channel's update is acknowledged is
+acknowledged at once if the debt allows, and otherwise waits for that update
+to end and for a pay-down.
+
+No refresh can go in PowerDown, where CKE may be low, or in a switch from the
+acknowledge of the MR13 write that moves FSP-OP to the end of the next FC wait.
+A request that needs a pay-down there does not pause the engine. The engine
+acts through it, and the state unit launches the power-down exit. In
+PowerDown a running power-down program finishes, the exit runs, and the
+sequencer pauses in Normal, which becomes PhyUpdate. In a switch the abandon
+path, or the clock change and its FC wait, run to the end of that wait, and the
+engine then pauses at the next step. The acknowledge then waits for that
+program time as well.
 
 Verification
 ------------
@@ -341,8 +387,12 @@ with both DFI units idle, the schedulers held and no request open, that the
 schedulers are held from the clock after a PHY update request until the
 acknowledge falls, that requests hold their payload until acknowledged and drop
 after unless a PHY update request withdraws them, that from the clock after a
-PHY update request a request shows only with its acknowledge, that a withdrawn
-request comes back unchanged, that the last command before a switch's ``dfi_init_start`` is the MR13
+PHY update request a request shows only with its acknowledge or, before the
+acknowledge, as a precharge or refresh of the pay-down or while the debt is
+above +23 in PowerDown or Switch, that a withdrawn request other than the
+pay-down's comes back unchanged, that the debt of both channels is at most +24
+when ``dfi_phyupd_ack`` or ``dfi_ctrlupd_req`` rises in a state that counts
+it, that the last command before a switch's ``dfi_init_start`` is the MR13
 that moves FSP-OP with VRCG high, that the active set changes only in the clock
 after ``dfi_init_complete`` rises in Init or Switch, and that the schedulers
 are held outside Normal.
@@ -360,7 +410,10 @@ path, the ``INIT_WAIT`` times), the debt at each refresh and at the MR13
 writes, the abandon path, a PHY update at each step of a switch and in the
 clock an FSP-OP write is acknowledged (the switch must be abandoned exactly when
 the update is seen after that write and before ``dfi_init_complete`` drops),
-refusals,
+updates that need a pay-down (the longest update at +48 and +47 with banks
+open, a request while the other channel's update runs, a request in
+power-down at +30 and one at +40 after FSP-OP moved, and a controller update at
++40), refusals,
 power-down, self-refresh, controller updates, recovery, reinitialization, and a
 random run of operations and updates. Run it with ``dv/dmc/seq/tb_dmc_seq.f``
 and top ``tb_dmc_seq`` in the simulator, or in Verilator with ``--binary
