@@ -10,6 +10,10 @@ const
   MAX_OPS : 4;
   UPDATES : 2;
   DECLINES : 1;
+  -- an acknowledged update lasts at most UPDATE_TICKS intervals, and begins
+  -- with the debt at most PAY_LIMIT
+  UPDATE_TICKS : 4;
+  PAY_LIMIT : 3;
 
   -- sequencer rules, each false in a counterexample run
   FIX_FSP_BEFORE_CLOCK : true;
@@ -24,6 +28,7 @@ const
   FIX_PD_REFRESH_WAKE : true;
   FIX_REFUSE_BUSY : true;
   FIX_MRR_STATE : true;
+  FIX_UPDATE_PAYDOWN : true;
 
 type
   set_t : 0..NUM_SETS-1;
@@ -78,6 +83,7 @@ var
   declines : 0..DECLINES;
   upd_req : boolean;
   updates : 0..UPDATES;
+  upd_ticks : 0..UPDATE_TICKS;
 
 -- Phases
 
@@ -99,10 +105,40 @@ begin
   return phase = P_AB_WAIT | phase = P_AB_FC | phase = P_AB_VRCG;
 end;
 
+-- The debt does not rise in reset, initialization and self-refresh
+function counting() : boolean;
+begin
+  return phase != P_RESET & !initializing() & phase != P_SR_ENTRY & phase != P_SR
+       & phase != P_SR_ZQ & phase != P_SR_ZQL;
+end;
+
+-- From the MR13 write that moves FSP-OP until FC has passed after the clock
+-- change, or on the abandon path, no refresh can go
+function fc_window() : boolean;
+begin
+  return phase = P_SW_INIT | phase = P_SW_FC | phase = P_AB_WAIT | phase = P_AB_FC;
+end;
+
+-- An update request that needs a pay-down where none can go lets the running
+-- operation go on to a point where one can
+function pay_first() : boolean;
+begin
+  return FIX_UPDATE_PAYDOWN & upd_req & !upd_ack & counting() & debt > PAY_LIMIT
+       & (phase = P_PD | fc_window());
+end;
+
 -- The sequencer issues commands only with no PHY update open and no wait running
 function may_issue() : boolean;
 begin
-  return !upd_req & !upd_ack & wait = W_NONE & !changing;
+  return (!upd_req | pay_first()) & !upd_ack & wait = W_NONE & !changing;
+end;
+
+-- REF all banks paid before an update's acknowledge
+function pay_enabled() : boolean;
+begin
+  return FIX_UPDATE_PAYDOWN & upd_req & !upd_ack & counting() & debt > PAY_LIMIT
+       & phase != P_PD & !fc_window() & !changing & !mrr_pending
+       & (wait = W_NONE | wait = W_ZQCAL);
 end;
 
 -- REF may also go during ZQCAL, between START and LATCH
@@ -120,13 +156,18 @@ begin
   return wait = W_XP | wait = W_XSR | wait = W_ZQLAT;
 end;
 
+-- A switch that sees an update after FSP-OP moved is abandoned before the
+-- acknowledge
 function ack_allowed() : boolean;
 begin
   return upd_req & !upd_ack & !init_start & !answered
-       & (FIX_UPDATE_ANY_STATE | phase = P_NORMAL | phase = P_PD);
+       & (FIX_UPDATE_ANY_STATE | phase = P_NORMAL | phase = P_PD)
+       & !(FIX_FSP_BEFORE_CLOCK & phase = P_SW_INIT)
+       & (FIX_UPDATE_PAYDOWN -> !counting() | debt <= PAY_LIMIT);
 end;
 
--- Actions that take no time against a refresh interval
+-- Actions that take no time against a refresh interval. The steps that an update
+-- lets run on for a pay-down end within two FC waits.
 function urgent() : boolean;
 begin
   return ack_allowed()
@@ -136,7 +177,9 @@ begin
        | mrr_pending
        | (debt >= DEBT_URGENT & refresh_allowed())
        | ((phase = P_SW_PAY | phase = P_SW_REF) & debt > 0 & may_issue())
-       | (phase = P_PD & debt > 0 & FIX_PD_REFRESH_WAKE & may_issue());
+       | (phase = P_PD & debt > 0 & FIX_PD_REFRESH_WAKE & may_issue())
+       | pay_enabled()
+       | pay_first();
 end;
 
 -- Device
@@ -306,6 +349,7 @@ ruleset boot : set_t do
     declines := DECLINES;
     upd_req := false;
     updates := UPDATES;
+    upd_ticks := 0;
   end;
 end;
 
@@ -469,6 +513,20 @@ begin
     end;
   else
     error "handshake given up in a state that does not run one";
+  end;
+end;
+
+-- A PHY update request after FSP-OP moved and before dfi_init_start abandons
+-- the switch, because the clock change could otherwise end outside tFC
+rule "sequencer abandons a switch for an update after FSP-OP moved"
+  FIX_FSP_BEFORE_CLOCK & phase = P_SW_INIT & !init_start & !answered & upd_req & !upd_ack
+==>
+begin
+  fail := true;
+  if FIX_ABANDON_RESELECT then
+    phase := P_AB_WAIT;
+  else
+    phase := P_AB_VRCG;
   end;
 end;
 
@@ -681,7 +739,8 @@ begin
 end;
 
 rule "switch: tFC passed, refresh"
-  phase = P_SW_FC & (FIX_FC_WAIT -> wait = W_NONE) & !upd_req & !upd_ack & !changing
+  phase = P_SW_FC & (FIX_FC_WAIT -> wait = W_NONE) & (!upd_req | pay_first()) & !upd_ack
+  & !changing
 ==>
 begin
   if debt > 0 then
@@ -734,6 +793,16 @@ end;
 
 -- PHY update
 
+rule "sequencer pays the debt down before the acknowledge"
+  pay_enabled()
+==>
+begin
+  if dev = D_ACTIVE then
+    cmd(C_PRE);
+  end;
+  cmd(C_REF);
+end;
+
 rule "PHY raises dfi_phyupd_req"
   updates > 0 & !upd_req & !upd_ack & phase != P_RESET
 ==>
@@ -754,6 +823,7 @@ rule "PHY drops dfi_phyupd_req"
 ==>
 begin
   upd_req := false;
+  upd_ticks := 0;
 end;
 
 rule "sequencer drops dfi_phyupd_ack"
@@ -767,21 +837,26 @@ end;
 
 -- A refresh interval passes. Steps of the sequencer outside the states below are
 -- short against an interval. The blocked steps of a switch take at most
--- SWITCH_TICKS intervals, and an abandoned switch ABANDON_TICKS more.
+-- SWITCH_TICKS intervals, and an abandoned switch ABANDON_TICKS more. An
+-- acknowledged PHY update lasts at most UPDATE_TICKS intervals in any state.
 rule "refresh interval passes"
-  (phase = P_NORMAL | phase = P_PD | phase = P_SR | refresh_blocked() | refresh_allowed())
-  & !changing & !upd_ack & !urgent() & !short_wait()
-  & (refresh_blocked() ->
+  (phase = P_NORMAL | phase = P_PD | phase = P_SR | refresh_blocked() | refresh_allowed()
+   | upd_ack)
+  & !changing & !urgent() & !short_wait()
+  & (upd_ack -> upd_ticks < UPDATE_TICKS)
+  & ((refresh_blocked() & !upd_ack) ->
        ticks < SWITCH_TICKS + (abandoning() ? ABANDON_TICKS : 0))
 ==>
 begin
   if upd_req & !upd_ack then
     error "PHY update not acknowledged within the limit";
   end;
-  if refresh_blocked() then
+  if upd_ack then
+    upd_ticks := upd_ticks + 1;
+  elsif refresh_blocked() then
     ticks := ticks + 1;
   end;
-  if dev != D_SR then
+  if counting() then
     debt := debt + 1;
   end;
 end;

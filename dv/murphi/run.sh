@@ -175,6 +175,7 @@ run dmc_seq_no_init_update lnd_dmc_seq FIX_NO_INIT_DURING_UPDATE "while a PHY up
 run dmc_seq_no_pd_wake lnd_dmc_seq FIX_PD_REFRESH_WAKE "refresh debt"
 run dmc_seq_no_refuse lnd_dmc_seq FIX_REFUSE_BUSY "$device"
 run dmc_seq_no_mrr_state lnd_dmc_seq FIX_MRR_STATE "$device"
+run dmc_seq_no_update_paydown lnd_dmc_seq FIX_UPDATE_PAYDOWN "refresh debt"
 
 echo "$passed passed, $failed failed"
 if [ $failed -ne 0 ]; then
