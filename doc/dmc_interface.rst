@@ -677,9 +677,9 @@ to that point before the debt is paid.
 The acknowledge follows the request within ``RL + RDLAT_MAX + 8`` DFI clocks
 of the active set plus the command in progress (at most ``RFC_AB`` in Normal,
 at most ``FC`` during a switch). A pay-down adds ``RAS + RP_AB`` for the
-precharge and ``RFC_AB + 8`` for each REF all banks, of which there are at
-most nine while ``RFC_AB + 8`` is at most three eighths of the interval in
-force. It also adds the power-down exit, or the rest of a switch's clock
+precharge and ``RFC_AB + 8`` for each round of REF all banks, which goes to
+every channel above +23 in the same DFI clock. There are at most nine rounds
+while ``RFC_AB + 8`` is at most three eighths of the interval in force. It also adds the power-down exit, or the rest of a switch's clock
 change up to the end of its FC wait (at most two ``FC`` and two ``MRW``). At
 LPDDR4X-4266 (``RFC_AB`` 150, ``RAS`` 23, ``RP_AB`` 12, ``RL`` 9,
 ``RDLAT_MAX`` 6) the acknowledge of a request in Normal or PowerDown
