@@ -91,7 +91,7 @@ module lnd_cdc_fifo #(
       .out_sync(wr_gray_rd_sync)
   );
 
-  // Read side. Closing hides the head, because the other side's pointer may be clearing.
+  // Read side; a closed side shows no head
   assign rd_valid = rd_open && (rd_gray_q != wr_gray_rd_sync);
   assign rd_pop = rd_valid && rd_ready;
   assign rd_ptr_next = rd_ptr_q + 1'b1;

@@ -74,7 +74,7 @@ module lnd_cdc_handshake #(
       .out_sync(dst_req_toggle_sync)
   );
 
-  // A closed side takes nothing, because the other side's toggle may be clearing
+  // A closed side takes nothing
   assign dst_req_arrived = dst_open && (dst_req_toggle_sync != dst_req_seen_q);
 
   always_ff @(posedge dst_clk or negedge dst_rst_n) begin

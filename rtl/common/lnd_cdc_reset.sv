@@ -24,9 +24,10 @@ module lnd_cdc_reset (
   localparam beat_count_t BeatsSeen = beat_count_t'(BeatsNeeded);
   localparam beat_count_t BeatsDone = beat_count_t'(BeatsNeeded + 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     LeadStart,
     LeadRequest,
+    LeadClear,
     LeadWait,
     LeadOpen
   } lead_state_t;
@@ -40,7 +41,7 @@ module lnd_cdc_reset (
   lead_state_t lead_state_q;
   lead_state_t lead_state_next;
   logic lead_req_q;
-  logic lead_released_q;
+  logic lead_clear_n_q;
   logic lead_echo_q;
   beat_count_t lead_beats_q;
   logic lead_beats_done;
@@ -52,13 +53,14 @@ module lnd_cdc_reset (
   follow_state_t follow_state_q;
   follow_state_t follow_state_next;
   logic follow_down_q;
+  logic follow_clear_n_q;
   logic follow_ack_q;
   logic follow_alive_q;
   logic follow_beat_q;
   logic follow_req_sync;
   logic follow_echo_sync;
 
-  // Lead side: ask for a follower reset, release once it is acknowledged, open once it is up.
+  // Lead side: ask for a follower reset, clear once it is acknowledged, open once it is up.
   // The follower's state reaches the lead late, and a reset of either side can leave an old
   // value on its way, so the lead acts only once the follower has beaten a few times in the
   // current state and what it sees answers the current request.
@@ -69,8 +71,11 @@ module lnd_cdc_reset (
     case (lead_state_q)
       LeadStart, LeadRequest: begin
         if (lead_beats_done && lead_down_sync && lead_ack_sync) begin
-          lead_state_next = LeadWait;
+          lead_state_next = LeadClear;
         end
+      end
+      LeadClear: begin
+        lead_state_next = LeadWait;
       end
       LeadWait: begin
         if (lead_beats_done && !lead_down_sync && !lead_ack_sync) begin
@@ -92,13 +97,14 @@ module lnd_cdc_reset (
 
   always_ff @(posedge lead_clk or negedge lead_rst_n) begin
     if (!lead_rst_n) begin
-      lead_state_q    <= LeadStart;
-      lead_req_q      <= 1'b1;
-      lead_released_q <= 1'b0;
+      lead_state_q   <= LeadStart;
+      lead_req_q     <= 1'b1;
+      lead_clear_n_q <= 1'b1;
     end else begin
-      lead_state_q    <= lead_state_next;
-      lead_req_q      <= (lead_state_next == LeadStart) || (lead_state_next == LeadRequest);
-      lead_released_q <= (lead_state_next == LeadWait) || (lead_state_next == LeadOpen);
+      lead_state_q <= lead_state_next;
+      lead_req_q     <= (lead_state_next == LeadStart) || (lead_state_next == LeadRequest) ||
+          (lead_state_next == LeadClear);
+      lead_clear_n_q <= (lead_state_next != LeadClear);
     end
   end
 
@@ -121,15 +127,16 @@ module lnd_cdc_reset (
     end
   end
 
-  // Close in the cycle the follower is seen down; the reset follows at the next edge. The
-  // request and the crossing reset come straight from flops, so that neither can glitch. The
-  // own reset also clears the crossing directly, so that it holds from the first instant even
-  // when the flops start from an unknown state.
-  assign lead_xing_rst_n = lead_released_q && lead_rst_n;
+  // Close in the cycle the follower is seen down. The own reset leaves the crossing flops as
+  // they are, because the follower may read them until it sees the request, and they are
+  // cleared only in the Clear cycle. Every path to Open passes Clear, so they are reset before
+  // first use and need no value at power-up. An own reset in the Clear cycle ends it between
+  // edges, which is harmless because the side is closed and clears again before it opens.
+  assign lead_xing_rst_n = lead_clear_n_q;
   assign lead_open = (lead_state_q == LeadOpen) && !lead_down_sync;
 
-  // Follower side: hold its crossings in reset from its own reset or a request until the
-  // request is withdrawn
+  // Follower side: stay closed from its own reset or a request, and hold its crossings in reset
+  // from the request until it is withdrawn
   always_comb begin
     follow_state_next = follow_state_q;
     case (follow_state_q)
@@ -156,15 +163,17 @@ module lnd_cdc_reset (
 
   always_ff @(posedge follow_clk or negedge follow_rst_n) begin
     if (!follow_rst_n) begin
-      follow_state_q <= FollowDown;
-      follow_down_q  <= 1'b1;
-      follow_ack_q   <= 1'b0;
-      follow_alive_q <= 1'b0;
+      follow_state_q   <= FollowDown;
+      follow_down_q    <= 1'b1;
+      follow_clear_n_q <= 1'b1;
+      follow_ack_q     <= 1'b0;
+      follow_alive_q   <= 1'b0;
     end else begin
-      follow_state_q <= follow_state_next;
-      follow_down_q  <= (follow_state_next != FollowUp);
-      follow_ack_q   <= (follow_state_next == FollowAck);
-      follow_alive_q <= 1'b1;
+      follow_state_q   <= follow_state_next;
+      follow_down_q    <= (follow_state_next != FollowUp);
+      follow_clear_n_q <= (follow_state_next != FollowAck);
+      follow_ack_q     <= (follow_state_next == FollowAck);
+      follow_alive_q   <= 1'b1;
     end
   end
 
@@ -177,7 +186,9 @@ module lnd_cdc_reset (
     end
   end
 
-  assign follow_xing_rst_n = !follow_down_q && follow_rst_n;
+  // Clear only in Ack, which follows a request that the lead sends only while it is closed.
+  // The own reset leaves the crossing flops as they are, as on the lead side.
+  assign follow_xing_rst_n = follow_clear_n_q;
   assign follow_open = (follow_state_q == FollowUp) && !follow_req_sync;
 
   // Synchronizers. Each resets to the value that asks for no action, so that only a sampled

@@ -113,9 +113,13 @@ module lnd_dmc
 
   // Purge handshake and core status
   logic [NumPorts-1:0] port_disp_purge_req;
+  logic [NumPorts-1:0] purge_req_xing_q;
   logic [NumPorts-1:0] port_disp_purge_req_sync;
+  logic [NumPorts-1:0] port_disp_purge_req_open;
   logic [NumPorts-1:0] disp_port_purge_done;
+  logic [NumPorts-1:0] purge_done_xing_q;
   logic [NumPorts-1:0] disp_port_purge_done_sync;
+  logic [NumPorts-1:0] disp_port_purge_done_open;
   logic core_up;
   logic core_in_reset;
   logic aclk_up;
@@ -240,8 +244,7 @@ module lnd_dmc
       .rst_n_sync (core_rst_n_sync)
   );
 
-  // Crossing resets. Each side is cleared at once by its own reset, and on its own clock after
-  // it has closed when the other side resets.
+  // Crossing resets. Each side is cleared on its own clock, only while the other side is closed.
   lnd_cdc_reset u_xing_rst (
       .lead_clk          (aclk),
       .lead_rst_n        (aclk_rst_n),
@@ -254,16 +257,40 @@ module lnd_dmc
       .follow_open       (aclk_up)
   );
 
-  // Purge handshake, both directions
+  // Purge handshake, both directions. Each side's flag moves only while that side is open and is
+  // set by the side's crossing clear, and a side takes the other side's flag only while it is
+  // open. The clear raises every purge request, one cycle before the request of the reset
+  // handshake falls, so the dispatcher purges from the cycle it opens again and never offers a
+  // line or B that it would then drop. After a core_clk reset alone that purge finds nothing,
+  // and it ends once the port's own request has crossed, which is a register round trip before
+  // the port can open.
+  always_ff @(posedge aclk or negedge xing_aclk_rst_n) begin
+    if (!xing_aclk_rst_n) begin
+      purge_req_xing_q <= '1;
+    end else if (core_up) begin
+      purge_req_xing_q <= port_disp_purge_req;
+    end
+  end
+
   lnd_cdc_sync #(
       .Width     (NumPorts),
       .ResetValue(1'b0)
   ) u_purge_req_sync (
       .clk     (core_clk),
       .rst_n   (core_rst_n_sync),
-      .in_async(port_disp_purge_req),
+      .in_async(purge_req_xing_q),
       .out_sync(port_disp_purge_req_sync)
   );
+
+  assign port_disp_purge_req_open = port_disp_purge_req_sync & {NumPorts{aclk_up}};
+
+  always_ff @(posedge core_clk or negedge xing_core_rst_n) begin
+    if (!xing_core_rst_n) begin
+      purge_done_xing_q <= '0;
+    end else if (aclk_up) begin
+      purge_done_xing_q <= disp_port_purge_done;
+    end
+  end
 
   lnd_cdc_sync #(
       .Width     (NumPorts),
@@ -271,9 +298,13 @@ module lnd_dmc
   ) u_purge_done_sync (
       .clk     (aclk),
       .rst_n   (aclk_rst_n),
-      .in_async(disp_port_purge_done),
+      .in_async(purge_done_xing_q),
       .out_sync(disp_port_purge_done_sync)
   );
+
+  // A port reads done as low while the core side is closed. That ends a purge only when the
+  // core side has been reset, which leaves nothing of the port to purge.
+  assign disp_port_purge_done_open = disp_port_purge_done_sync & {NumPorts{core_up}};
 
   // Ports and their crossings
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
@@ -328,7 +359,7 @@ module lnd_dmc
         .xing_port_b         (xing_port_b[port]),
         .port_xing_b_ready   (port_xing_b_ready[port]),
         .port_disp_purge_req (port_disp_purge_req[port]),
-        .disp_port_purge_done(disp_port_purge_done_sync[port])
+        .disp_port_purge_done(disp_port_purge_done_open[port])
     );
 
     for (genvar chan = 0; chan < NumChannels; chan++) begin : g_ar
@@ -508,7 +539,7 @@ module lnd_dmc
       .disp_xing_b_valid         (disp_xing_b_valid),
       .disp_xing_b               (disp_xing_b),
       .xing_disp_b_ready         (xing_disp_b_ready),
-      .port_disp_purge_req       (port_disp_purge_req_sync),
+      .port_disp_purge_req       (port_disp_purge_req_open),
       .disp_port_purge_done      (disp_port_purge_done),
       .disp_queue_rd_valid       (disp_queue_rd_valid),
       .disp_queue_rd             (disp_queue_rd),

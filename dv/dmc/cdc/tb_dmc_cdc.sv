@@ -77,12 +77,15 @@ module tb_dmc_cdc;
   int sync_rate;
   bit reset_often;
   bit stop_traffic;
+  bit request_once;
 
   // Scoreboards and tallies
   wide_t wide_expected[$];
   narrow_t narrow_expected[$];
   int wide_moved;
   int narrow_moved;
+  int wide_taken;
+  int narrow_taken;
   int wide_full_cycles;
   int narrow_full_cycles;
   int handshakes;
@@ -99,6 +102,7 @@ module tb_dmc_cdc;
   logic [15:0] hs_sequence = 16'd0;
   logic [15:0] hs_delivered;
   bit hs_delivered_any;
+  int hs_requests_taken;
 
   function automatic bit chance(int percent);
     return ($urandom % 100) < percent;
@@ -382,6 +386,7 @@ module tb_dmc_cdc;
       wide_rd_ready <= 1'b0;
     end else begin
       if (wide_rd_valid && wide_rd_ready) begin
+        wide_taken++;
         if (wide_expected.size() == 0) begin
           check(1'b0, "wide FIFO gave an entry that was never written");
         end else begin
@@ -420,6 +425,7 @@ module tb_dmc_cdc;
       narrow_rd_ready <= 1'b0;
     end else begin
       if (narrow_rd_valid && narrow_rd_ready) begin
+        narrow_taken++;
         if (narrow_expected.size() == 0) begin
           check(1'b0, "narrow FIFO gave an entry that was never written");
         end else begin
@@ -471,12 +477,14 @@ module tb_dmc_cdc;
           check(1'b0, "handshake request never answered");
         end
       end
-      if (!hs_outstanding && !src_req_valid && w_open && !src_req_busy && !stop_traffic && chance(
+      if (!hs_outstanding && !src_req_valid && w_open && !src_req_busy &&
+          (request_once || (!stop_traffic && chance(
               request_rate
-          )) begin
+          )))) begin
         src_offer      <= 1'b1;
         src_offer_data <= req_t'({$urandom, $urandom, hs_sequence});
         hs_sequence++;
+        request_once = 1'b0;
       end
     end
   end
@@ -496,6 +504,7 @@ module tb_dmc_cdc;
         dst_pending = 1'b0;
       end
       if (dst_req_valid) begin
+        hs_requests_taken++;
         check(!dst_pending, "second handshake request before the answer");
         check(dst_req_data == hs_sent, $sformatf(
               "handshake delivered %h, expected %h", dst_req_data, hs_sent));
@@ -569,6 +578,172 @@ module tb_dmc_cdc;
     end
   endtask
 
+  // Early pointer cases. Each resets one side with its crossings idle, while one synchronizer
+  // of the other side resolves a cycle early: its output is forced to its first stage from
+  // before the reset until the other side has seen the reset state and closed. The reset lands
+  // in the middle of that side's clock cycle, so its state synchronizer takes two edges and the
+  // forced one a single edge. No entry, request or response may come out meanwhile.
+  task automatic settle();
+    stop_traffic = 1'b1;
+    request_once = 1'b0;
+    wide_read_rate = 100;
+    narrow_read_rate = 100;
+    repeat (100) @(negedge wclk);
+    check(
+        w_open && r_open && !src_req_busy && !hs_outstanding && wide_expected.size() == 0 &&
+              narrow_expected.size() == 0,
+        "crossings idle and open before an early pointer case");
+  endtask
+
+  // Write one clock of traffic of the given kinds, then settle again
+  task automatic nudge(bit wide, bit narrow, bit request);
+    wide_write_rate = wide ? 100 : 0;
+    narrow_write_rate = narrow ? 100 : 0;
+    request_rate = 0;
+    request_once = request;
+    stop_traffic = !(wide || narrow);
+    @(negedge wclk);
+    @(negedge rclk);
+    settle();
+  endtask
+
+  task automatic write_side_reset_at_read_edge();
+    @(posedge rclk);
+    #5;
+    wside_rst_n = 1'b0;
+  endtask
+
+  task automatic read_side_reset_at_write_edge();
+    @(posedge wclk);
+    #5;
+    rside_rst_n = 1'b0;
+  endtask
+
+  // Count the edges of a side that is still open after the other side's reset, then release
+  // the reset and wait until both sides are open again
+  task automatic early_case_end(bit write_side, output int open_edges);
+    open_edges = 0;
+    if (write_side) begin
+      while (r_open) begin
+        @(posedge rclk);
+        #1;
+        if (r_open) open_edges++;
+      end
+    end else begin
+      while (w_open) begin
+        @(posedge wclk);
+        #1;
+        if (w_open) open_edges++;
+      end
+    end
+  endtask
+
+  task automatic early_case_reopen(string what);
+    repeat (8) @(negedge wclk);
+    wside_rst_n = 1'b1;
+    rside_rst_n = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < 2000 && !(w_open && r_open); wait_cycles++) begin
+      @(negedge wclk);
+    end
+    check(w_open && r_open, $sformatf("%s: both sides open again", what));
+  endtask
+
+  task automatic early_wide_pointer();
+    string what = "write side reset, wide FIFO pointer early";
+    int taken;
+    int errors;
+    int open_edges;
+    settle();
+    for (int tries = 0; tries < 16 && u_wide.rd_gray_q == '0; tries++) nudge(1, 0, 0);
+    check(u_wide.rd_gray_q != '0, $sformatf("%s: read pointer away from zero", what));
+    taken  = wide_taken;
+    errors = failed;
+    force u_wide.u_wr_gray_sync.out_sync = u_wide.u_wr_gray_sync.sync_meta_q;
+    write_side_reset_at_read_edge();
+    early_case_end(1'b1, open_edges);
+    @(posedge rclk);
+    #1;
+    release u_wide.u_wr_gray_sync.out_sync;
+    check(open_edges == 1, $sformatf(
+          "%s: read side open %0d edges after the reset, not 1", what, open_edges));
+    check(wide_taken == taken && failed == errors, $sformatf(
+          "%s: %0d entries taken from the empty FIFO", what, wide_taken - taken));
+    early_case_reopen(what);
+    $display("tb_dmc_cdc: %s done", what);
+  endtask
+
+  task automatic early_narrow_pointer();
+    string what = "read side reset, narrow FIFO pointer early";
+    int taken;
+    int errors;
+    int open_edges;
+    settle();
+    for (int tries = 0; tries < 16 && u_narrow.rd_gray_q == '0; tries++) nudge(0, 1, 0);
+    check(u_narrow.rd_gray_q != '0, $sformatf("%s: read pointer away from zero", what));
+    taken  = narrow_taken;
+    errors = failed;
+    force u_narrow.u_wr_gray_sync.out_sync = u_narrow.u_wr_gray_sync.sync_meta_q;
+    read_side_reset_at_write_edge();
+    early_case_end(1'b0, open_edges);
+    @(posedge wclk);
+    #1;
+    release u_narrow.u_wr_gray_sync.out_sync;
+    check(open_edges == 1, $sformatf(
+          "%s: write side open %0d edges after the reset, not 1", what, open_edges));
+    check(narrow_taken == taken && failed == errors, $sformatf(
+          "%s: %0d entries taken from the empty FIFO", what, narrow_taken - taken));
+    early_case_reopen(what);
+    $display("tb_dmc_cdc: %s done", what);
+  endtask
+
+  task automatic early_request_toggle();
+    string what = "write side reset, request toggle early";
+    int taken;
+    int errors;
+    int open_edges;
+    settle();
+    if (!u_handshake.src_req_toggle_q) nudge(0, 0, 1);
+    check(u_handshake.src_req_toggle_q, $sformatf("%s: request toggle set", what));
+    taken  = hs_requests_taken;
+    errors = failed;
+    force u_handshake.u_req_sync.out_sync = u_handshake.u_req_sync.sync_meta_q;
+    write_side_reset_at_read_edge();
+    early_case_end(1'b1, open_edges);
+    repeat (2) @(posedge rclk);
+    #1;
+    release u_handshake.u_req_sync.out_sync;
+    check(open_edges == 1, $sformatf(
+          "%s: destination open %0d edges after the reset, not 1", what, open_edges));
+    check(hs_requests_taken == taken && failed == errors, $sformatf(
+          "%s: %0d requests delivered again", what, hs_requests_taken - taken));
+    early_case_reopen(what);
+    $display("tb_dmc_cdc: %s done", what);
+  endtask
+
+  task automatic early_response_toggle();
+    string what = "read side reset, response toggle early";
+    int answered;
+    int errors;
+    int open_edges;
+    settle();
+    if (!u_handshake.dst_rsp_toggle_q) nudge(0, 0, 1);
+    check(u_handshake.dst_rsp_toggle_q, $sformatf("%s: response toggle set", what));
+    answered = handshakes;
+    errors   = failed;
+    force u_handshake.u_rsp_sync.out_sync = u_handshake.u_rsp_sync.sync_meta_q;
+    read_side_reset_at_write_edge();
+    early_case_end(1'b0, open_edges);
+    repeat (2) @(posedge wclk);
+    #1;
+    release u_handshake.u_rsp_sync.out_sync;
+    check(open_edges == 1, $sformatf(
+          "%s: source open %0d edges after the reset, not 1", what, open_edges));
+    check(handshakes == answered && failed == errors, $sformatf(
+          "%s: %0d responses with no request", what, handshakes - answered));
+    early_case_reopen(what);
+    $display("tb_dmc_cdc: %s done", what);
+  endtask
+
   task automatic new_phase();
     wclk_half = 10 * between(3, 14);
     rclk_half = 10 * between(3, 14);
@@ -586,6 +761,7 @@ module tb_dmc_cdc;
     wside_rst_n  = 1'b1;
     rside_rst_n  = 1'b1;
     stop_traffic = 1'b0;
+    request_once = 1'b0;
     #1;
     wside_rst_n = 1'b0;
     rside_rst_n = 1'b0;
@@ -623,6 +799,13 @@ module tb_dmc_cdc;
           "%0d narrow entries never came out", narrow_expected.size()));
     check(!wide_rd_valid && !narrow_rd_valid, "a FIFO still offers an entry after the drain");
     check(!hs_outstanding && !src_req_busy, "handshake still busy after the drain");
+
+    // Early pointer cases
+    $display("tb_dmc_cdc: early pointer cases");
+    early_wide_pointer();
+    early_narrow_pointer();
+    early_request_toggle();
+    early_response_toggle();
 
     // The run must have met every case
     check(wide_moved > 10000, $sformatf("only %0d wide entries moved", wide_moved));

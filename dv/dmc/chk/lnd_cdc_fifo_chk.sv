@@ -26,8 +26,24 @@ module lnd_cdc_fifo_chk #(
 );
 
   logic [PtrWidth-1:0] fill;
+  logic wr_push;
+  logic rd_pop;
 
   assign fill = wr_ptr_q - rd_ptr_q;
+  assign wr_push = wr_valid && wr_ready;
+  assign rd_pop = rd_valid && rd_ready;
+
+  // Clears counted as they happen. A side's crossing flops hold their power-up values until
+  // its first clear, so the checks below start from there, and a clear can begin and end
+  // between two edges of the side's clock when its own reset cuts it short.
+  int   wr_clears = 0;
+  int   rd_clears = 0;
+  logic wr_cleared;
+  logic rd_cleared;
+  always @(negedge wr_rst_n) wr_clears++;
+  always @(negedge rd_rst_n) rd_clears++;
+  assign wr_cleared = (wr_clears != 0);
+  assign rd_cleared = (rd_clears != 0);
 
   // Writer holds its offer until taken or its side closes
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
@@ -49,34 +65,79 @@ module lnd_cdc_fifo_chk #(
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !rd_open |-> !rd_valid)
   else $error("lnd_cdc_fifo: valid while the read side is closed");
 
-  // Gray pointers move by one bit and agree with the binary ones
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) $onehot0(
+  // A side opens only after its first clear
+  assert property (@(posedge wr_clk) wr_open |-> wr_cleared)
+  else $error("lnd_cdc_fifo: write side open before its crossing was ever cleared");
+  assert property (@(posedge rd_clk) rd_open |-> rd_cleared)
+  else $error("lnd_cdc_fifo: read side open before its crossing was ever cleared");
+
+  // Gray pointers move by one bit and agree with the binary ones, between clears
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_cleared) wr_clears == $past(
+      wr_clears
+  ) |-> $onehot0(
       wr_gray_q ^ $past(wr_gray_q)
   ) && (wr_gray_q == (wr_ptr_q ^ (wr_ptr_q >> 1))))
   else $error("lnd_cdc_fifo: write pointer moved by more than one Gray step");
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) $onehot0(
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_cleared) rd_clears == $past(
+      rd_clears
+  ) |-> $onehot0(
       rd_gray_q ^ $past(rd_gray_q)
   ) && (rd_gray_q == (rd_ptr_q ^ (rd_ptr_q >> 1))))
   else $error("lnd_cdc_fifo: read pointer moved by more than one Gray step");
 
-  // Never more entries than the depth, seen from either side
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !rd_rst_n) fill <= PtrWidth'(Depth))
+  // Pointers change only by a push or pop of an open side, or by a clear while the other side
+  // is closed
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_cleared) wr_clears == $past(
+      wr_clears
+  ) && wr_gray_q != $past(
+      wr_gray_q
+  ) |-> $past(
+      wr_push
+  ))
+  else $error("lnd_cdc_fifo: write pointer changed without a push");
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_cleared) rd_clears == $past(
+      rd_clears
+  ) && rd_gray_q != $past(
+      rd_gray_q
+  ) |-> $past(
+      rd_pop
+  ))
+  else $error("lnd_cdc_fifo: read pointer changed without a pop");
+  always @(negedge wr_rst_n) begin
+    if (rd_open) begin
+      $error("lnd_cdc_fifo: write side cleared while the read side is open");
+    end
+  end
+  always @(negedge rd_rst_n) begin
+    if (wr_open) begin
+      $error("lnd_cdc_fifo: read side cleared while the write side is open");
+    end
+  end
+
+  // Never more entries than the depth, seen from either side once a side has opened after both
+  // were cleared. While both are closed one of them can still hold its pointers from before.
+  assert property (@(posedge wr_clk)
+      disable iff (!wr_rst_n || !rd_rst_n || !wr_cleared || !rd_cleared || (!wr_open && !rd_open))
+      fill <= PtrWidth'(Depth))
   else $error("lnd_cdc_fifo: more entries than the depth");
-  assert property (@(posedge rd_clk) disable iff (!wr_rst_n || !rd_rst_n) fill <= PtrWidth'(Depth))
+  assert property (@(posedge rd_clk)
+      disable iff (!wr_rst_n || !rd_rst_n || !wr_cleared || !rd_cleared || (!wr_open && !rd_open))
+      fill <= PtrWidth'(Depth))
   else $error("lnd_cdc_fifo: more entries than the depth");
 
-  // Each side's handshake moves only at its own clock edge while the side is out of reset
+  // Each side's handshake moves only at its own clock edge. It may fall between edges only as
+  // the side closes, which its own domain's reset does at once.
   realtime wr_edge_time = 0.0;
   realtime rd_edge_time = 0.0;
   always @(posedge wr_clk) wr_edge_time = $realtime;
   always @(posedge rd_clk) rd_edge_time = $realtime;
   always @(wr_ready) begin
-    if (wr_rst_n && $realtime != wr_edge_time) begin
+    if (wr_rst_n && wr_cleared && $realtime != wr_edge_time && (wr_ready || wr_open)) begin
       $error("lnd_cdc_fifo: write ready moved between write clock edges");
     end
   end
   always @(rd_valid) begin
-    if (rd_rst_n && $realtime != rd_edge_time) begin
+    if (rd_rst_n && rd_cleared && $realtime != rd_edge_time && (rd_valid || rd_open)) begin
       $error("lnd_cdc_fifo: read valid moved between read clock edges");
     end
   end

@@ -25,7 +25,7 @@ module lnd_cdc_reset_chk (
   assert property (@(posedge follow_clk) follow_open |-> follow_xing_rst_n)
   else $error("lnd_cdc_reset: follower side open in reset");
 
-  // A crossing reset that the other side causes comes after a closed cycle
+  // A crossing reset comes after a closed cycle
   assert property (@(posedge lead_clk) disable iff (!lead_rst_n) $fell(
       lead_xing_rst_n
   ) |-> !$past(
@@ -39,7 +39,8 @@ module lnd_cdc_reset_chk (
   ))
   else $error("lnd_cdc_reset: follower side cleared without closing first");
 
-  // Crossing resets and opens move between edges only with the side's own reset
+  // Crossing resets and opens move between edges only with the side's own reset, and a
+  // crossing reset asserts only at an edge, never with the own reset
   always @(lead_xing_rst_n or lead_open) begin
     if (lead_rst_n && $realtime != lead_edge_time) begin
       $error("lnd_cdc_reset: lead side reset or open moved between lead clock edges");
@@ -50,16 +51,26 @@ module lnd_cdc_reset_chk (
       $error("lnd_cdc_reset: follower side reset or open moved between follower clock edges");
     end
   end
-
-  // Each side is released only while the other cannot move its pointers
-  always @(posedge lead_xing_rst_n) begin
-    if (follow_xing_rst_n) begin
-      $error("lnd_cdc_reset: lead side released while the follower side runs");
+  always @(negedge lead_xing_rst_n) begin
+    if ($realtime != lead_edge_time) begin
+      $error("lnd_cdc_reset: lead side cleared between lead clock edges");
     end
   end
-  always @(posedge follow_xing_rst_n) begin
+  always @(negedge follow_xing_rst_n) begin
+    if ($realtime != follow_edge_time) begin
+      $error("lnd_cdc_reset: follower side cleared between follower clock edges");
+    end
+  end
+
+  // Each side is cleared and released only while the other side is closed
+  always @(lead_xing_rst_n) begin
+    if (follow_open) begin
+      $error("lnd_cdc_reset: lead side cleared or released while the follower side is open");
+    end
+  end
+  always @(follow_xing_rst_n) begin
     if (lead_open) begin
-      $error("lnd_cdc_reset: follower side released while the lead side is open");
+      $error("lnd_cdc_reset: follower side cleared or released while the lead side is open");
     end
   end
 
