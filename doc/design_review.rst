@@ -622,3 +622,22 @@ says otherwise. The protocol model runs are those of ``make model``
      - low
      - Budget corrected. tRRD and tFAW are per frequency set.
      - ``dmc_perf_random`` and ``dmc_perf_slow``
+   * - D15
+     - ``aresetn`` alone while the ports write. The core side's synchronizer
+       of a write crossing's pointer resolves the cleared write pointer one
+       cycle before the synchronizer of the reset state, and the still open
+       core side pops an old write packet again. Its queue writes the old
+       data after newer writes of other ports to the same line. R lines and
+       B after ``core_rst_n`` alone, the register handshake and the purge
+       flags can fail the same way.
+     - high
+     - A domain's own reset closes its side and leaves its crossing flops as
+       they are. Each side clears them on its own clock only once it has
+       seen the other side closed: the ``aclk`` side in a one-cycle Clear
+       state after the follower acknowledges, the ``core_clk`` side while it
+       acknowledges. The purge flags cross from flops that move only while
+       their side is open.
+     - ``dmc_cdc`` (each FIFO's write pointer and both handshake toggles,
+       with one synchronizer forced to resolve a cycle before the reset
+       state); ``dmc_reset_split_resolve``; the crossing checkers'
+       clear-while-open assertions

@@ -34,7 +34,8 @@ crossing wrappers: an asynchronous FIFO (``lnd_cdc_fifo``), a two-flop
 synchronizer (``lnd_cdc_sync``), a request and acknowledge handshake
 (``lnd_cdc_handshake``) or the crossing reset handshake (``lnd_cdc_reset``).
 Each domain sees the other domain's reset only through synchronizers on its
-own clock.
+own clock. A reset of either domain doubles no request or response and takes
+none from stale storage, whichever of these synchronizers resolves first.
 
 .. list-table:: Crossings
    :header-rows: 1

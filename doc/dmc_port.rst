@@ -80,6 +80,7 @@ Port interface
    * - ``port_disp_purge_req``, ``disp_port_purge_done``
      - out, in
      - Purge handshake with the dispatcher, ``done`` already synchronized
+       and low while ``core_up`` is low
 
 The parameter ``PortIndex`` names the port and does not change its behavior.
 
@@ -192,6 +193,20 @@ dropped, so no read of the time before the reset answers a new AR. The
 handshake takes a few tens of ``aclk`` cycles plus the time the core side
 needs to issue the port's queued reads.
 
+Both flags cross like the rest of the crossing state. The request reaches
+the dispatcher from an ``aclk`` flop that the ``aclk`` side's crossing
+clear sets and that takes ``port_disp_purge_req`` while ``core_up`` is
+high. Done reaches the port from a ``core_clk`` flop that the core side's
+clear resets and that takes the dispatcher's done while ``aclk_up`` is
+high. The dispatcher sees the request only while ``aclk_up`` is high, and
+the port sees done only while ``core_up`` is high. The core side therefore
+purges every port from the cycle it opens after a crossing reset until the
+port's own request has crossed, and it never offers a line or B that it
+then drops. After a ``core_clk`` reset alone this purge finds nothing, and
+it ends a register round trip before any port can open. A port that reads
+done low because ``core_up`` fell has nothing left to purge either,
+because the core side has been reset.
+
 Crossings
 ---------
 
@@ -235,12 +250,15 @@ on its own clock. ``lnd_cdc_reset`` runs a reset handshake between the
 ``aclk`` side (the lead) and the ``core_clk`` side (the follower), and gives
 each side a crossing reset (``xing_aclk_rst_n``, ``xing_core_rst_n``) and an
 open signal (``core_up`` on ``aclk``, ``aclk_up`` on ``core_clk``). Every
-FIFO, the register handshake and their checkers take these. A side's own
-reset clears its side of every crossing at once. The other side closes in
-the cycle in which it sees that reset, and clears its crossing flops at the
-next edge of its own clock. Crossing resets and open signals come straight
-from flops, so nothing of one domain moves between the edges of its clock
-unless that domain itself is in reset.
+FIFO, the register handshake, the purge flags and their checkers take these.
+A side's crossing state changes only while that side is open or while the
+other side is closed. A domain's own reset closes its side at once and
+leaves its crossing flops as they are, so the other side goes on seeing
+pointers and toggles that were really written until it has seen the reset
+and closed. Crossing resets and open signals come straight from flops, so
+nothing of one domain moves between the edges of its clock unless that
+domain itself is in reset, and a crossing reset is asserted only at an edge
+of its own clock.
 
 .. list-table::
    :header-rows: 1
@@ -250,14 +268,15 @@ unless that domain itself is in reset.
      - Meaning
    * - ``lead_req_q``
      - ``aclk`` to ``core_clk``
-     - The lead holds its crossings in reset and asks the follower to do the
-       same. It resets to 1.
+     - The lead is closed and asks the follower to close and clear its side.
+       It resets to 1.
    * - ``follow_down_q``
      - ``core_clk`` to ``aclk``
-     - The follower's crossings are in reset. It resets to 1.
+     - The follower is closed, from its own reset or a request until the
+       request is withdrawn. It resets to 1.
    * - ``follow_ack_q``
      - ``core_clk`` to ``aclk``
-     - The follower has seen the request and its crossings are in reset.
+     - The follower has seen the request and holds its crossings in reset.
    * - ``follow_alive_q``
      - ``core_clk`` to ``aclk``
      - The ``core_clk`` domain is out of reset. Its synchronizer resets to 1,
@@ -267,14 +286,16 @@ unless that domain itself is in reset.
      - Beat ring. The follower flips its beat whenever it sees the lead's
        echo equal to it, and the lead echoes the beat while it is not open.
 
-The lead's states are Start, Request, Wait and Open. Its own reset puts it
-in Start, and it enters Request from Open or Wait when it sees the follower
-down and not acknowledging. In Start and Request it holds its side in reset
-with ``lead_req_q`` high. Once it sees ``follow_down_q`` and
-``follow_ack_q`` high it releases its side and lowers the request (Wait),
-and once it sees both low it opens. The follower's states are Down, Ack and
-Up. Its own reset puts it in Down. From Down or Up it goes to Ack when it
-sees the request, and from Ack to Up when the request has been withdrawn.
+The lead's states are Start, Request, Clear, Wait and Open. Its own reset
+puts it in Start, and it enters Request from Open or Wait when it sees the
+follower down and not acknowledging. In Start and Request it is closed,
+holds ``lead_req_q`` high and leaves its crossing flops as they are. Once it
+sees ``follow_down_q`` and ``follow_ack_q`` high it holds its side in reset
+for one cycle (Clear), then lowers the request (Wait), and once it sees both
+low it opens. The follower's states are Down, Ack and Up. Its own reset puts
+it in Down, where it is closed and leaves its crossing flops as they are.
+From Down or Up it goes to Ack when it sees the request, and holds its side
+in reset there. It goes from Ack to Up when the request has been withdrawn.
 
 The follower's state reaches the lead two to three ``aclk`` cycles late, and
 a reset of either domain can leave an older value on its way in either
@@ -285,22 +306,25 @@ so the follower had then seen the current request, and the extra cycle
 covers a state bit that resolves a cycle later than the beat. The request
 is held until the follower acknowledges it, and the follower stays down
 until it sees a request, so a reset pulse of either domain is never missed,
-however short it is and whatever the clock ratio. Each side is released
-only while the other side's crossing flops are in reset, so both pointers
-of every FIFO start from zero.
+however short it is and whatever the clock ratio. The lead clears its side
+while the follower holds its own in reset, and the follower leaves Ack only
+after that, so both pointers of every FIFO start from zero.
 
-A domain's reset clears its pointers and toggles at the same instant as its
-reset state, so the other side normally sees both at the same edge and has
-closed before it could use a cleared pointer. If the two synchronizers
-resolve a metastable sample differently, the pointer can be seen one cycle
-before the reset state, and that cycle is not covered.
+The follower clears its side only after it has seen a request, which the
+lead sends only while it is closed, and the lead clears only after it has
+seen the follower acknowledge. Neither side therefore acts on a pointer or
+toggle that the other side has cleared, whichever of its synchronizers
+resolves first. The crossing flops are reset only by these clears. Every way
+to an open side passes its clear, so they need no value at power-up. A
+domain's own reset in the cycle of a clear ends the clear between edges.
+That side stays closed and clears again before it opens.
 
 A beat takes one trip around the ring, three to four cycles of each clock.
 After the release of either reset the lead passes two states that each wait
-for two beats, so ``core_up`` rises about four ring trips later, plus the
-follower's own reset synchronizer after ``core_rst_n``. The ports open after
-``core_up`` once the bridge has read ``CONFIG``, which is one round trip of
-the register handshake more.
+for two beats, with the Clear cycle between them, so ``core_up`` rises about
+four ring trips later, plus the follower's own reset synchronizer after
+``core_rst_n``. The ports open after ``core_up`` once the bridge has read
+``CONFIG``, which is one round trip of the register handshake more.
 
 Register bridge
 ---------------
@@ -380,12 +404,17 @@ order bookkeeping. It also checks that no crossing is used while
 ``core_up`` is low, and that READY and ``core_up`` change only at ``aclk``
 edges unless the port is in reset. ``lnd_cdc_bind.sv`` binds the FIFO and
 handshake checkers into every crossing wrapper. They check that a closed
-side neither pushes nor pops and that each side's ``wr_ready`` and
-``rd_valid`` move only at its own clock edges. ``lnd_cdc_reset_bind.sv``
-binds the reset handshake checker, which checks that a crossing reset caused
-by the other domain follows a closed cycle, that crossing resets and open
-signals move only at their clock's edges unless the domain is in reset, and
-the order in which the two sides are released.
+side neither pushes nor pops, that each side's ``wr_ready`` and
+``rd_valid`` rise only at its own clock edges and fall between them only as
+the side closes, that pointers and toggles change only by a push, pop,
+request or response, that a side is cleared only while the other side is
+closed, and that a side opens only after its first clear. The crossing
+flops take no value at power-up, so these checks start at a side's first
+clear. ``lnd_cdc_reset_bind.sv`` binds the reset handshake checker, which
+checks that a crossing reset follows a closed cycle and is asserted only at
+an edge of its own clock, that crossing resets and open signals move only
+at their clock's edges unless the domain is in reset, and that each side is
+cleared and released only while the other side is closed.
 
 The crossing testbench (``dv/dmc/cdc/tb_dmc_cdc``) runs two FIFOs of depth 4
 and 8 in opposite directions, the handshake and a synchronizer under two
@@ -402,6 +431,16 @@ sent. Each synchronizer output is compared with its input two clocks
 earlier. The testbench also checks that each side's outputs move only at
 its clock's edges unless its domain is in reset, that a closed side moves
 nothing, that the follower's reset is reported on the lead's clock within a
-synchronizer delay, and prints the most cycles a reopening took. Run it
-with the simulator or Verilator from the repository root, with
-``dv/dmc/cdc/tb_dmc_cdc.f`` and top ``tb_dmc_cdc``. It ends with ``tb_dmc_cdc: N passed, 0 failed``.
+synchronizer delay, and prints the most cycles a reopening took.
+
+After the random phases, four directed cases each reset one side with the
+crossings idle and a pointer or toggle away from zero, while one
+synchronizer of the other side resolves a cycle early. Its ``out_sync`` is
+forced to its first stage from before the reset until that side has seen
+the reset and closed. The cases cover the write pointer of each FIFO and
+both handshake toggles, and check that no entry, request or response comes
+out meanwhile. Zero-delay simulation resolves every synchronizer in the
+same cycle, so only the forcing shows this case. Run the testbench with the
+simulator or Verilator from the repository root, with
+``dv/dmc/cdc/tb_dmc_cdc.f`` and top ``tb_dmc_cdc``. It ends with
+``tb_dmc_cdc: N passed, 0 failed``.
