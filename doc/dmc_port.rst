@@ -407,14 +407,14 @@ handshake checkers into every crossing wrapper. They check that a closed
 side neither pushes nor pops, that each side's ``wr_ready`` and
 ``rd_valid`` rise only at its own clock edges and fall between them only as
 the side closes, that pointers and toggles change only by a push, pop,
-request or response, that a side is cleared only while the other side is
-closed, and that a side opens only after its first clear. The crossing
-flops take no value at power-up, so these checks start at a side's first
-clear. ``lnd_cdc_reset_bind.sv`` binds the reset handshake checker, which
-checks that a crossing reset follows a closed cycle and is asserted only at
-an edge of its own clock, that crossing resets and open signals move only
-at their clock's edges unless the domain is in reset, and that each side is
-cleared and released only while the other side is closed.
+request or response, and that a side is cleared only while the other side
+is closed. The crossing flops take no value at power-up, so these checks
+start at a side's first clear. ``lnd_cdc_reset_bind.sv`` binds the reset
+handshake checker, which checks that a crossing reset follows a closed cycle
+and is asserted only at an edge of its own clock, that crossing resets and
+open signals move only at their clock's edges unless the domain is in
+reset, that each side is cleared and released only while the other side is
+closed, and that a side opens only after its first clear.
 
 The crossing testbench (``dv/dmc/cdc/tb_dmc_cdc``) runs two FIFOs of depth 4
 and 8 in opposite directions, the handshake and a synchronizer under two

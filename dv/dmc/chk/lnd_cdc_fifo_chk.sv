@@ -65,12 +65,6 @@ module lnd_cdc_fifo_chk #(
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !rd_open |-> !rd_valid)
   else $error("lnd_cdc_fifo: valid while the read side is closed");
 
-  // A side opens only after its first clear
-  assert property (@(posedge wr_clk) wr_open |-> wr_cleared)
-  else $error("lnd_cdc_fifo: write side open before its crossing was ever cleared");
-  assert property (@(posedge rd_clk) rd_open |-> rd_cleared)
-  else $error("lnd_cdc_fifo: read side open before its crossing was ever cleared");
-
   // Gray pointers move by one bit and agree with the binary ones, between clears
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_cleared) wr_clears == $past(
       wr_clears

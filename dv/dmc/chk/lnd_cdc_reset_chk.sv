@@ -62,14 +62,33 @@ module lnd_cdc_reset_chk (
     end
   end
 
+  // Domains seen in reset at an edge. From a random start state the crossing resets and opens
+  // can move before either domain has been reset, so the checks below start from there.
+  logic lead_reset_seen = 1'b0;
+  logic follow_reset_seen = 1'b0;
+  always @(posedge lead_clk) if (!lead_rst_n) lead_reset_seen = 1'b1;
+  always @(posedge follow_clk) if (!follow_rst_n) follow_reset_seen = 1'b1;
+
+  // A side opens only after its crossing flops were cleared, since they take no value at
+  // power-up
+  int lead_clears = 0;
+  int follow_clears = 0;
+  always @(negedge lead_xing_rst_n) lead_clears++;
+  always @(negedge follow_xing_rst_n) follow_clears++;
+
+  assert property (@(posedge lead_clk) lead_reset_seen && lead_open |-> lead_clears != 0)
+  else $error("lnd_cdc_reset: lead side open before its crossing was ever cleared");
+  assert property (@(posedge follow_clk) follow_reset_seen && follow_open |-> follow_clears != 0)
+  else $error("lnd_cdc_reset: follower side open before its crossing was ever cleared");
+
   // Each side is cleared and released only while the other side is closed
   always @(lead_xing_rst_n) begin
-    if (follow_open) begin
+    if (lead_reset_seen && follow_reset_seen && follow_open) begin
       $error("lnd_cdc_reset: lead side cleared or released while the follower side is open");
     end
   end
   always @(follow_xing_rst_n) begin
-    if (lead_open) begin
+    if (lead_reset_seen && follow_reset_seen && lead_open) begin
       $error("lnd_cdc_reset: follower side cleared or released while the lead side is open");
     end
   end
