@@ -378,3 +378,9 @@ Reset tests
      - Each reset alone at 12 offsets over the other clock's cycle under
        traffic: outputs change only at their own clock's edges, every
        handshake answered once, and data checked after each reset
+   * - ``reset_split_resolve``
+     - Each reset alone under traffic, three times, with the reader of every
+       crossing FIFO that the reset clears seeing the cleared write pointer
+       one cycle before the reset state: no entry taken that was not written,
+       the newest of three ports' writes to a line read back after
+       ``aresetn``, and no stale R line or second B after ``core_rst_n``
