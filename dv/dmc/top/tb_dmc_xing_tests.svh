@@ -184,6 +184,7 @@ function automatic void watch_line(logic [AddrWidth-1:0] addr, logic [511:0] val
   watch_on = 1;
 endfunction
 
+// Count changes of the line once its newest value has landed
 initial begin
   forever begin
     logic [511:0] value;
