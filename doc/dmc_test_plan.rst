@@ -178,6 +178,14 @@ Data path tests
      - One port holds RREADY low with 60 reads outstanding while three others
        stream; their rate is printed with and without the hold
      - D5
+   * - ``rready_shared_line``
+     - One port holds RREADY low with reads waiting in channel B, one of them
+       to a line that three other ports then write and read with seven other
+       lines. Each of the three keeps at least 75% of the read beats it moves
+       in 20,000 ``aclk`` cycles without the hold, and every read is checked
+       once the port takes R again. Reads that wait for their own port take
+       no bus time, so the quarter left covers the spread of random windows
+     -
    * - ``writeback_reread``
      - A line written and read again at once on one port while three ports
        keep reads ready; the re-read returns the written data, and the
@@ -348,6 +356,11 @@ rule, and the channel and PHY models check the rule at the pins.
    * - ``rule_debt``, ``rule_debt_hot``
      - LPDDR4-800 sets with MR4 at rates 6 and 7, short ZQ and MR4 intervals
        and traffic on every bank: the debt stays within -64 to +64
+   * - ``phyupd_long``
+     - MR4 at rate 7 at the 4266 set and row conflicts on every bank, then
+       three PHY updates, each requested once a channel owes +47 and held
+       for the longest update length after the acknowledge: the debt stays
+       within +64 and the acknowledge within its bound
    * - ``rule_timeout_en``
      - A dropped read word with 24 reads queued: ``dfi_rddata_en`` for every
        read sent, also after the stop

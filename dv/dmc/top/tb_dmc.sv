@@ -956,6 +956,7 @@ module tb_dmc;
   `include "tb_dmc_switch_tests.svh"
   `include "tb_dmc_rule_tests.svh"
   `include "tb_dmc_reset_tests.svh"
+  `include "tb_dmc_hold_tests.svh"
 
   // Refresh debt of the device models and of the register, for tracing
   initial begin
@@ -1019,6 +1020,7 @@ module tb_dmc;
     share_sets();
     $display("tb_dmc: test %s, seed %0d", test_name, seed);
     if (rule_test_known(test_name)) run_rule_test(test_name);
+    else if (hold_test_known(test_name)) run_hold_test(test_name);
     else run_test(test_name);
     close_models();
     $display("tb_dmc: %0d passed, %0d failed", passed, failed);
