@@ -33,6 +33,11 @@ module lnd_dmc_phy_clock
   int ctrlupd_delay = 3;
   int ctrlupd_hold = 4;
 
+  // Most REF all banks of a debt pay-down before the update acknowledge; 0 allows none. While
+  // it is set, commands between the request and the acknowledge are left to the testbench,
+  // which sees their kinds.
+  int paydown_refs = 0;
+
   // State and counts
   int half_period = 938;
   longint cycle = 0;
@@ -51,6 +56,7 @@ module lnd_dmc_phy_clock
   longint update_seen = -1;
   bit update_abandons = 0;
   int update_late_commands = 0;
+  int paydown_commands = 0;
 
   // End of the waits that each channel's issued commands impose, when the testbench keeps them
   bit busy_known = 0;
@@ -181,6 +187,9 @@ module lnd_dmc_phy_clock
         if (busy_until[channel] - seen > in_progress) in_progress = busy_until[channel] - seen;
       end
     end
+    if (paydown_refs > 0) begin
+      in_progress += int'(t.ras) + int'(t.rp_ab) + paydown_refs * (int'(t.rfc_ab) + 8);
+    end
     return int'(t.rl) + int'(t.rdlat_max) + 8 + int'(in_progress);
   endfunction
 
@@ -252,7 +261,9 @@ module lnd_dmc_phy_clock
         update_abandons = (dfi_init_start != '0 && dfi_init_complete == '1) || set_point_ahead;
       end
       checks++;
-      if (!update_abandons && dfi_cs != '0 && cycle - update_seen >= update_grace) begin
+      if (paydown_refs > 0 && dfi_phyupd_ack == '0) begin
+        if (dfi_cs != '0 && cycle - update_seen >= update_grace) paydown_commands++;
+      end else if (!update_abandons && dfi_cs != '0 && cycle - update_seen >= update_grace) begin
         update_late_commands++;
         fail($sformatf(
              "command on channel %0d %0d DFI clocks after dfi_phyupd_req was seen",
@@ -299,9 +310,9 @@ module lnd_dmc_phy_clock
 
   function automatic void report();
     $display(
-        "phy: %0d checks, %0d errors, %0d clock changes, %0d init requests not answered, %0d PHY updates (longest acknowledge %0d, %0d commands after a request), %0d controller updates",
+        "phy: %0d checks, %0d errors, %0d clock changes, %0d init requests not answered, %0d PHY updates (longest acknowledge %0d, %0d commands after a request, %0d of a pay-down), %0d controller updates",
         checks, errors, init_answers, init_ignored, phyupd_count, ack_wait_max,
-        update_late_commands, ctrlupd_count);
+        update_late_commands, paydown_commands, ctrlupd_count);
   endfunction
 
 endmodule
