@@ -52,7 +52,9 @@ Models
        the requested ``dfi_frequency``, raises PHY updates on request and
        checks that the acknowledge comes within ``RL + RDLAT_MAX + 8`` plus
        the longer of ``RFC_AB`` and ``FC``, and answers controller updates.
-       It can ignore ``dfi_init_start`` or answer after a set delay.
+       It can ignore ``dfi_init_start`` or answer after a set delay. A test
+       that allows a debt pay-down adds its longest time to the bound and
+       checks the kinds of the commands before the acknowledge itself.
    * - ``dv/dmc/model/lnd_dmc_ref_model_pkg.sv``
      - The reference model. It holds every write of a line as seen at the
        pins, with the time of its last W beat and of its B. A read may
@@ -359,8 +361,10 @@ rule, and the channel and PHY models check the rule at the pins.
    * - ``phyupd_long``
      - MR4 at rate 7 at the 4266 set and row conflicts on every bank, then
        three PHY updates, each requested once a channel owes +47 and held
-       for the longest update length after the acknowledge: the debt stays
-       within +64 and the acknowledge within its bound
+       for the longest update length after the acknowledge. Only PRE all
+       banks and REF all banks go between request and acknowledge, the
+       acknowledge comes within its bound with the longest pay-down and with
+       both debts at most +24, and the debt stays within +64
    * - ``rule_timeout_en``
      - A dropped read word with 24 reads queued: ``dfi_rddata_en`` for every
        read sent, also after the stop

@@ -182,6 +182,7 @@ localparam int UpdateEighths = 32;
 localparam int UpdateForcedDebt = 47;
 localparam int UpdateLowestStart = 44;
 localparam int UpdateRounds = 3;
+localparam int UpdatePaydownRefs = 9;
 
 // Debt of a device model in eighths, with the eighth in progress
 function automatic real device_eighths(int channel);
@@ -196,16 +197,29 @@ function automatic int device_debt(int channel);
   return channel == 0 ? g_chan[0].u_dram.debt : g_chan[1].u_dram.debt;
 endfunction
 
+// Commands of a channel other than the PRE all banks and REF all banks of a debt pay-down
+function automatic longint other_commands(int channel);
+  if (channel == 0) begin
+    return g_chan[0].u_dram.commands - g_chan[0].u_dram.kind_count[g_chan[0].u_dram.KindPreAll] -
+        g_chan[0].u_dram.kind_count[g_chan[0].u_dram.KindRefAb];
+  end
+  return g_chan[1].u_dram.commands - g_chan[1].u_dram.kind_count[g_chan[1].u_dram.KindPreAll] -
+      g_chan[1].u_dram.kind_count[g_chan[1].u_dram.KindRefAb];
+endfunction
+
 // One PHY update held a given number of DFI clocks after its acknowledge, with the debt watched
 task automatic long_update(input int round, input int channel, input int hold, output int waited,
                            output real worst);
+  longint others[NumChannels];
+  longint start;
   bit open;
+  bit settled;
   bit acked;
   bit over;
-  longint start;
-  open  = 1;
+  open = 1;
+  settled = 0;
   acked = 0;
-  over  = 0;
+  over = 0;
   worst = -64.0;
   start = dfi_clock;
   fork
@@ -213,8 +227,10 @@ task automatic long_update(input int round, input int channel, input int hold, o
       u_phy.phy_update(channel, hold, waited);
       open = 0;
     end
+
+    // Sample between edges, once the models have taken each clock's command
     while (open) begin
-      @(posedge core_clk);
+      @(negedge core_clk);
       for (int side = 0; side < NumChannels; side++) begin
         if (device_eighths(side) > worst) worst = device_eighths(side);
         if (!over && device_debt(side) > 64) begin
@@ -230,6 +246,13 @@ task automatic long_update(input int round, input int channel, input int hold, o
                ));
         end
       end
+
+      // Count commands from the end of the request's grace to the acknowledge
+      if (!settled && u_phy.update_seen >= 0 &&
+          u_phy.cycle - u_phy.update_seen >= u_phy.update_grace) begin
+        settled = 1;
+        for (int side = 0; side < NumChannels; side++) others[side] = other_commands(side);
+      end
       if (!acked && dfi_phyupd_ack[channel]) begin
         acked = 1;
         note($sformatf(
@@ -243,6 +266,12 @@ task automatic long_update(input int round, input int channel, input int hold, o
                  1
              )
              ));
+        check(device_debt(0) <= 24 + 1 && device_debt(1) <= 24 + 1, $sformatf(
+              "round %0d: acknowledge with the debt of both channels at most +24", round));
+        check(
+            settled && other_commands(0) == others[0] && other_commands(1) == others[1], $sformatf(
+            "round %0d: only PRE all banks and REF all banks between request and acknowledge", round
+            ));
       end
     end
   join
@@ -264,10 +293,13 @@ task automatic test_phyupd_long();
   g_chan[0].u_dram.mr4_value = 8'h07;
   g_chan[1].u_dram.mr4_value = 8'h07;
 
-  // Hold in DFI clocks; an eighth of the interval at rate 7 is REFI / 32
+  // Hold in DFI clocks, where an eighth of the interval at rate 7 is REFI / 32, and the
+  // acknowledge bound with the longest pay-down
   t = sets[active_set];
   hold = int'(t.refi) * UpdateEighths / 32;
-  bound = int'(t.rl) + int'(t.rdlat_max) + 8 + int'(t.rfc_ab);
+  bound = int'(t.rl) + int'(t.rdlat_max) + 8 + int'(t.rfc_ab) + int'(t.ras) + int'(t.rp_ab) +
+      UpdatePaydownRefs * (int'(t.rfc_ab) + 8);
+  u_phy.paydown_refs = UpdatePaydownRefs;
 
   feed_stop = 0;
   fork
@@ -318,7 +350,7 @@ task automatic test_phyupd_long();
         long_update(round, channel, hold, waited, worst);
         note($sformatf("round %0d: largest debt during the update %0.1f eighths", round, worst));
         check(waited <= bound + 1, $sformatf(
-              "round %0d: acknowledge within RL + RDLAT_MAX + 8 + RFC_AB (%0d DFI clocks)",
+              "round %0d: acknowledge within the bound with the longest pay-down (%0d DFI clocks)",
               round,
               bound
               ));
@@ -331,8 +363,9 @@ task automatic test_phyupd_long();
   drain_check("row conflicts around long PHY updates", 60000);
   note($sformatf(
        "largest refresh debt %0d and %0d", g_chan[0].u_dram.debt_max, g_chan[1].u_dram.debt_max));
+  u_phy.paydown_refs = 0;
   cfg_mr4_interval = 0;
-  cfg_zq_interval  = 200;
+  cfg_zq_interval = 200;
 endtask
 
 // Tests of this file; returns 0 for a name it does not hold
