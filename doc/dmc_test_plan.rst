@@ -52,9 +52,10 @@ Models
        the requested ``dfi_frequency``, raises PHY updates on request and
        checks that the acknowledge comes within ``RL + RDLAT_MAX + 8`` plus
        the longer of ``RFC_AB`` and ``FC``, and answers controller updates.
-       It can ignore ``dfi_init_start`` or answer after a set delay. A test
-       that allows a debt pay-down adds its longest time to the bound and
-       checks the kinds of the commands before the acknowledge itself.
+       It can ignore ``dfi_init_start`` or answer after a set delay. Between
+       an update request and its acknowledge it lets only the PRE all banks
+       and REF all banks of a debt pay-down go, at most nine refreshes, and
+       adds ``RAS + RP_AB`` and ``RFC_AB + 8`` for each refresh to the bound.
    * - ``dv/dmc/model/lnd_dmc_ref_model_pkg.sv``
      - The reference model. It holds every write of a line as seen at the
        pins, with the time of its last W beat and of its B. A read may

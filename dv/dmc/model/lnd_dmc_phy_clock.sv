@@ -3,18 +3,19 @@
 module lnd_dmc_phy_clock
   import lnd_dmc_pkg::*;
 (
-    output logic                                      core_clk,
-    output logic [FreqSetWidth-1:0]                   clock_set,
-    input  logic [ NumChannels-1:0]                   dfi_init_start,
-    input  logic [ NumChannels-1:0][DfiFreqWidth-1:0] dfi_frequency,
-    output logic [ NumChannels-1:0]                   dfi_init_complete,
-    output logic [ NumChannels-1:0]                   dfi_phyupd_req,
-    input  logic [ NumChannels-1:0]                   dfi_phyupd_ack,
-    input  logic [ NumChannels-1:0]                   dfi_ctrlupd_req,
-    output logic [ NumChannels-1:0]                   dfi_ctrlupd_ack,
-    input  logic [ NumChannels-1:0][   NumPhases-1:0] dfi_cs,
-    input  logic [ NumChannels-1:0]                   dfi_rddata_en,
-    input  logic [ NumChannels-1:0]                   dfi_wrdata_en
+    output logic                                                   core_clk,
+    output logic [FreqSetWidth-1:0]                                clock_set,
+    input  logic [ NumChannels-1:0]                                dfi_init_start,
+    input  logic [ NumChannels-1:0][DfiFreqWidth-1:0]              dfi_frequency,
+    output logic [ NumChannels-1:0]                                dfi_init_complete,
+    output logic [ NumChannels-1:0]                                dfi_phyupd_req,
+    input  logic [ NumChannels-1:0]                                dfi_phyupd_ack,
+    input  logic [ NumChannels-1:0]                                dfi_ctrlupd_req,
+    output logic [ NumChannels-1:0]                                dfi_ctrlupd_ack,
+    input  logic [ NumChannels-1:0][   NumPhases-1:0]              dfi_cs,
+    input  logic [ NumChannels-1:0][   NumPhases-1:0][CaWidth-1:0] dfi_address,
+    input  logic [ NumChannels-1:0]                                dfi_rddata_en,
+    input  logic [ NumChannels-1:0]                                dfi_wrdata_en
 );
 
   localparam int NumCodes = 2 ** DfiFreqWidth;
@@ -33,10 +34,8 @@ module lnd_dmc_phy_clock
   int ctrlupd_delay = 3;
   int ctrlupd_hold = 4;
 
-  // Most REF all banks of a debt pay-down before the update acknowledge; 0 allows none. While
-  // it is set, commands between the request and the acknowledge are left to the testbench,
-  // which sees their kinds.
-  int paydown_refs = 0;
+  // Most REF all banks of a debt pay-down before an update acknowledge
+  int paydown_limit = 9;
 
   // State and counts
   int half_period = 938;
@@ -56,7 +55,12 @@ module lnd_dmc_phy_clock
   longint update_seen = -1;
   bit update_abandons = 0;
   int update_late_commands = 0;
+
+  // Debt pay-down of the open update: whether it precharged, and its REF all banks
+  bit paydown_pre = 0;
+  int paydown_refs = 0;
   int paydown_commands = 0;
+  int paydown_refs_max = 0;
 
   // End of the waits that each channel's issued commands impose, when the testbench keeps them
   bit busy_known = 0;
@@ -187,10 +191,22 @@ module lnd_dmc_phy_clock
         if (busy_until[channel] - seen > in_progress) in_progress = busy_until[channel] - seen;
       end
     end
-    if (paydown_refs > 0) begin
-      in_progress += int'(t.ras) + int'(t.rp_ab) + paydown_refs * (int'(t.rfc_ab) + 8);
-    end
     return int'(t.rl) + int'(t.rdlat_max) + 8 + int'(in_progress);
+  endfunction
+
+  // Time that the debt pay-down seen so far adds to the acknowledge bound: RAS + RP_AB for the
+  // precharge and RFC_AB + 8 for each REF all banks
+  function automatic int paydown_time();
+    timing_t t;
+    t = set_timing[clock_set];
+    if (!paydown_pre && paydown_refs == 0) return 0;
+    return int'(t.ras) + int'(t.rp_ab) + paydown_refs * (int'(t.rfc_ab) + 8);
+  endfunction
+
+  // A PRE all banks or REF all banks command in phase 0 of a channel
+  function automatic bit paydown_command(int channel, output bit refresh);
+    refresh = dfi_address[channel][0] == 6'b101000;
+    return dfi_cs[channel] == 4'b0001 && (refresh || dfi_address[channel][0] == 6'b110000);
   endfunction
 
   // PHY update on one channel: request, wait for the acknowledge, hold, release
@@ -213,11 +229,14 @@ module lnd_dmc_phy_clock
       waited++;
       if (waited == 1) seen = cycle;
       if (waited == update_grace + 1) bound = ack_bound(seen);
-    end while (!dfi_phyupd_ack[channel] && (waited <= update_grace + 1 || waited <= bound + 1));
+    end while (!dfi_phyupd_ack[channel] &&
+               (waited <= update_grace + 1 || waited <= bound + paydown_time() + 1));
     checks++;
     if (!dfi_phyupd_ack[channel]) begin
       fail($sformatf(
-           "no dfi_phyupd_ack on channel %0d within %0d DFI clocks of the request", channel, bound
+           "no dfi_phyupd_ack on channel %0d within %0d DFI clocks of the request",
+           channel,
+           bound + paydown_time()
            ));
       while (!dfi_phyupd_ack[channel] && waited < 100000) begin
         @(posedge core_clk);
@@ -251,6 +270,9 @@ module lnd_dmc_phy_clock
   // update that abandons a switch, or comes after the set point moved and before the clock
   // change began, lets the sequencer restore the old set point first.
   always @(posedge core_clk) begin
+    logic [NumChannels-1:0][NumPhases-1:0] commands_left;
+    bit paying;
+    bit refresh;
     if (!active) begin
       update_seen = -1;
     end else if (dfi_phyupd_req == '0 && dfi_phyupd_ack == '0) begin
@@ -259,15 +281,32 @@ module lnd_dmc_phy_clock
       if (update_seen < 0) begin
         update_seen = cycle;
         update_abandons = (dfi_init_start != '0 && dfi_init_complete == '1) || set_point_ahead;
+        paydown_pre = 0;
+        paydown_refs = 0;
       end
       checks++;
-      if (paydown_refs > 0 && dfi_phyupd_ack == '0) begin
-        if (dfi_cs != '0 && cycle - update_seen >= update_grace) paydown_commands++;
-      end else if (!update_abandons && dfi_cs != '0 && cycle - update_seen >= update_grace) begin
+
+      // Before the acknowledge, the precharge and refreshes of a debt pay-down may go
+      paying = dfi_phyupd_ack == '0 && cycle - update_seen >= update_grace;
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (paying && paydown_command(channel, refresh)) begin
+          commands_left[channel] = '0;
+          paydown_commands++;
+          if (refresh) paydown_refs++;
+          else paydown_pre = 1;
+          if (paydown_refs > paydown_refs_max) paydown_refs_max = paydown_refs;
+          if (refresh && paydown_refs == paydown_limit + 1) begin
+            fail($sformatf("more than %0d REF all banks before dfi_phyupd_ack", paydown_limit));
+          end
+        end else begin
+          commands_left[channel] = dfi_cs[channel];
+        end
+      end
+      if (!update_abandons && commands_left != '0 && cycle - update_seen >= update_grace) begin
         update_late_commands++;
         fail($sformatf(
              "command on channel %0d %0d DFI clocks after dfi_phyupd_req was seen",
-             dfi_cs[0] != '0 ? 0 : 1,
+             commands_left[0] != '0 ? 0 : 1,
              cycle - update_seen
              ));
       end
@@ -310,9 +349,9 @@ module lnd_dmc_phy_clock
 
   function automatic void report();
     $display(
-        "phy: %0d checks, %0d errors, %0d clock changes, %0d init requests not answered, %0d PHY updates (longest acknowledge %0d, %0d commands after a request, %0d of a pay-down), %0d controller updates",
+        "phy: %0d checks, %0d errors, %0d clock changes, %0d init requests not answered, %0d PHY updates (longest acknowledge %0d, %0d commands after a request, %0d of a pay-down, at most %0d REF all banks), %0d controller updates",
         checks, errors, init_answers, init_ignored, phyupd_count, ack_wait_max,
-        update_late_commands, paydown_commands, ctrlupd_count);
+        update_late_commands, paydown_commands, paydown_refs_max, ctrlupd_count);
   endfunction
 
 endmodule

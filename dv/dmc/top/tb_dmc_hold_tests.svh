@@ -298,7 +298,6 @@ task automatic test_phyupd_long();
   hold = int'(t.refi) * UpdateEighths / 32;
   bound = int'(t.rl) + int'(t.rdlat_max) + 8 + int'(t.rfc_ab) + int'(t.ras) + int'(t.rp_ab) +
       UpdatePaydownRefs * (int'(t.rfc_ab) + 8);
-  u_phy.paydown_refs = UpdatePaydownRefs;
 
   feed_stop = 0;
   fork
@@ -363,9 +362,8 @@ task automatic test_phyupd_long();
   drain_check("row conflicts around long PHY updates", 60000);
   note($sformatf(
        "largest refresh debt %0d and %0d", g_chan[0].u_dram.debt_max, g_chan[1].u_dram.debt_max));
-  u_phy.paydown_refs = 0;
   cfg_mr4_interval = 0;
-  cfg_zq_interval = 200;
+  cfg_zq_interval  = 200;
 endtask
 
 // Tests of this file; returns 0 for a name it does not hold
