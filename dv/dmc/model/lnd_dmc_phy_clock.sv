@@ -34,7 +34,7 @@ module lnd_dmc_phy_clock
   int ctrlupd_delay = 3;
   int ctrlupd_hold = 4;
 
-  // Most REF all banks of a debt pay-down before an update acknowledge
+  // Most REF all banks of a channel's debt pay-down before an update acknowledge
   int paydown_limit = 9;
 
   // State and counts
@@ -56,9 +56,9 @@ module lnd_dmc_phy_clock
   bit update_abandons = 0;
   int update_late_commands = 0;
 
-  // Debt pay-down of the open update: whether it precharged, and its REF all banks
-  bit paydown_pre = 0;
-  int paydown_refs = 0;
+  // Debt pay-down of the open update: whether each channel precharged, and its REF all banks
+  logic [NumChannels-1:0] paydown_pre = '0;
+  int paydown_refs[NumChannels];
   int paydown_commands = 0;
   int paydown_refs_max = 0;
 
@@ -194,13 +194,20 @@ module lnd_dmc_phy_clock
     return int'(t.rl) + int'(t.rdlat_max) + 8 + int'(in_progress);
   endfunction
 
-  // Time that the debt pay-down seen so far adds to the acknowledge bound: RAS + RP_AB for the
-  // precharge and RFC_AB + 8 for each REF all banks
-  function automatic int paydown_time();
+  // Time that a debt pay-down adds to the acknowledge bound: RAS + RP_AB for the precharge and
+  // RFC_AB + 8 for each REF all banks of the channel that needs most. The channels pay at once.
+  function automatic int paydown_time(int refs);
     timing_t t;
     t = set_timing[clock_set];
-    if (!paydown_pre && paydown_refs == 0) return 0;
-    return int'(t.ras) + int'(t.rp_ab) + paydown_refs * (int'(t.rfc_ab) + 8);
+    return int'(t.ras) + int'(t.rp_ab) + refs * (int'(t.rfc_ab) + 8);
+  endfunction
+
+  // Pay-down time of the commands seen in the open update
+  function automatic int paydown_seen();
+    int refs;
+    refs = paydown_refs[0] > paydown_refs[1] ? paydown_refs[0] : paydown_refs[1];
+    if (paydown_pre == '0 && refs == 0) return 0;
+    return paydown_time(refs);
   endfunction
 
   // A PRE all banks or REF all banks command in phase 0 of a channel
@@ -212,6 +219,7 @@ module lnd_dmc_phy_clock
   // PHY update on one channel: request, wait for the acknowledge, hold, release
   task automatic phy_update(input int channel, input int hold, output int waited);
     int bound;
+    int longest;
     longint seen;
 
     // A PHY asks for an update only while its clock runs, never inside its own clock change
@@ -221,22 +229,34 @@ module lnd_dmc_phy_clock
     phyupd_count++;
 
     // Count from the clock the request is seen, and take the bound once the commands already
-    // under way have gone out
-    waited = 0;
-    bound  = 0;
+    // under way have gone out. Wait as long as the longest pay-down allows.
+    waited  = 0;
+    bound   = 0;
+    longest = 0;
     do begin
       @(posedge core_clk);
       waited++;
       if (waited == 1) seen = cycle;
-      if (waited == update_grace + 1) bound = ack_bound(seen);
-    end while (!dfi_phyupd_ack[channel] &&
-               (waited <= update_grace + 1 || waited <= bound + paydown_time() + 1));
+      if (waited == update_grace + 1) begin
+        bound   = ack_bound(seen);
+        longest = bound + paydown_time(paydown_limit);
+      end
+    end while (!dfi_phyupd_ack[channel] && (waited <= update_grace + 1 || waited <= longest + 1));
+
+    // Check the acknowledge against the pay-down that went, with the loop's own clock of slack
     checks++;
+    if (dfi_phyupd_ack[channel] && waited > update_grace + 2 && waited > bound + paydown_seen() + 2)
+    begin
+      fail($sformatf(
+           "dfi_phyupd_ack on channel %0d %0d DFI clocks after the request, beyond %0d",
+           channel,
+           waited - 1,
+           bound + paydown_seen()
+           ));
+    end
     if (!dfi_phyupd_ack[channel]) begin
       fail($sformatf(
-           "no dfi_phyupd_ack on channel %0d within %0d DFI clocks of the request",
-           channel,
-           bound + paydown_time()
+           "no dfi_phyupd_ack on channel %0d within %0d DFI clocks of the request", channel, longest
            ));
       while (!dfi_phyupd_ack[channel] && waited < 100000) begin
         @(posedge core_clk);
@@ -281,8 +301,8 @@ module lnd_dmc_phy_clock
       if (update_seen < 0) begin
         update_seen = cycle;
         update_abandons = (dfi_init_start != '0 && dfi_init_complete == '1) || set_point_ahead;
-        paydown_pre = 0;
-        paydown_refs = 0;
+        paydown_pre = '0;
+        paydown_refs = '{default: 0};
       end
       checks++;
 
@@ -292,11 +312,15 @@ module lnd_dmc_phy_clock
         if (paying && paydown_command(channel, refresh)) begin
           commands_left[channel] = '0;
           paydown_commands++;
-          if (refresh) paydown_refs++;
-          else paydown_pre = 1;
-          if (paydown_refs > paydown_refs_max) paydown_refs_max = paydown_refs;
-          if (refresh && paydown_refs == paydown_limit + 1) begin
-            fail($sformatf("more than %0d REF all banks before dfi_phyupd_ack", paydown_limit));
+          if (refresh) paydown_refs[channel]++;
+          else paydown_pre[channel] = 1'b1;
+          if (paydown_refs[channel] > paydown_refs_max) paydown_refs_max = paydown_refs[channel];
+          if (refresh && paydown_refs[channel] == paydown_limit + 1) begin
+            fail($sformatf(
+                 "more than %0d REF all banks on channel %0d before dfi_phyupd_ack",
+                 paydown_limit,
+                 channel
+                 ));
           end
         end else begin
           commands_left[channel] = dfi_cs[channel];

@@ -179,7 +179,7 @@ endtask
 
 // Long PHY update figures
 localparam int UpdateEighths = 32;
-localparam int UpdateForcedDebt = 47;
+localparam int UpdateForcedDebt = 48;
 localparam int UpdateLowestStart = 44;
 localparam int UpdateRounds = 3;
 localparam int UpdatePaydownRefs = 9;
@@ -322,11 +322,13 @@ task automatic test_phyupd_long();
         real debt_b;
         real worst;
 
-        // Wait for the debt at which refreshes are forced, then a little more
+        // Wait until the higher debt is where refreshes are forced, then a little more
         reached = 0;
         for (int clock = 0; clock < 40000 && !reached; clock++) begin
+          int higher;
           @(posedge core_clk);
-          reached = device_debt(0) >= UpdateForcedDebt || device_debt(1) >= UpdateForcedDebt;
+          higher  = device_debt(0) > device_debt(1) ? device_debt(0) : device_debt(1);
+          reached = higher >= UpdateForcedDebt - 1 && higher <= UpdateForcedDebt;
         end
         repeat ($urandom_range(127)) @(posedge core_clk);
         start_debt = device_eighths(0) > device_eighths(1) ? device_eighths(0) : device_eighths(1);
