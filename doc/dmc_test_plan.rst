@@ -188,7 +188,7 @@ Data path tests
        in 20,000 ``aclk`` cycles without the hold, and every read is checked
        once the port takes R again. Reads that wait for their own port take
        no bus time, so the quarter left covers the spread of random windows
-     -
+     - D15
    * - ``writeback_reread``
      - A line written and read again at once on one port while three ports
        keep reads ready; the re-read returns the written data, and the
