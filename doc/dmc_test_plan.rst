@@ -52,7 +52,10 @@ Models
        the requested ``dfi_frequency``, raises PHY updates on request and
        checks that the acknowledge comes within ``RL + RDLAT_MAX + 8`` plus
        the longer of ``RFC_AB`` and ``FC``, and answers controller updates.
-       It can ignore ``dfi_init_start`` or answer after a set delay.
+       It can ignore ``dfi_init_start`` or answer after a set delay. Between
+       an update request and its acknowledge it lets only the PRE all banks
+       and REF all banks of a debt pay-down go, at most nine refreshes, and
+       adds ``RAS + RP_AB`` and ``RFC_AB + 8`` for each refresh to the bound.
    * - ``dv/dmc/model/lnd_dmc_ref_model_pkg.sv``
      - The reference model. It holds every write of a line as seen at the
        pins, with the time of its last W beat and of its B. A read may
@@ -178,6 +181,14 @@ Data path tests
      - One port holds RREADY low with 60 reads outstanding while three others
        stream; their rate is printed with and without the hold
      - D5
+   * - ``rready_shared_line``
+     - One port holds RREADY low with reads waiting in channel B, one of them
+       to a line that three other ports then write and read with seven other
+       lines. Each of the three keeps at least 75% of the read beats it moves
+       in 20,000 ``aclk`` cycles without the hold, and every read is checked
+       once the port takes R again. Reads that wait for their own port take
+       no bus time, so the quarter left covers the spread of random windows
+     - D15
    * - ``writeback_reread``
      - A line written and read again at once on one port while three ports
        keep reads ready; the re-read returns the written data, and the
@@ -348,6 +359,13 @@ rule, and the channel and PHY models check the rule at the pins.
    * - ``rule_debt``, ``rule_debt_hot``
      - LPDDR4-800 sets with MR4 at rates 6 and 7, short ZQ and MR4 intervals
        and traffic on every bank: the debt stays within -64 to +64
+   * - ``phyupd_long``
+     - MR4 at rate 7 at the 4266 set and row conflicts on every bank, then
+       three PHY updates, each requested once a channel owes +47 and held
+       for the longest update length after the acknowledge. Only PRE all
+       banks and REF all banks go between request and acknowledge, the
+       acknowledge comes within its bound with the longest pay-down and with
+       both debts at most +24, and the debt stays within +64
    * - ``rule_timeout_en``
      - A dropped read word with 24 reads queued: ``dfi_rddata_en`` for every
        read sent, also after the stop

@@ -340,6 +340,7 @@ module tb_dmc;
       .dfi_ctrlupd_req  (dfi_ctrlupd_req),
       .dfi_ctrlupd_ack  (dfi_ctrlupd_ack),
       .dfi_cs           (dfi_cs),
+      .dfi_address      (dfi_address),
       .dfi_rddata_en    (dfi_rddata_en),
       .dfi_wrdata_en    (dfi_wrdata_en)
   );
@@ -957,6 +958,7 @@ module tb_dmc;
   `include "tb_dmc_rule_tests.svh"
   `include "tb_dmc_reset_tests.svh"
   `include "tb_dmc_xing_tests.svh"
+  `include "tb_dmc_hold_tests.svh"
 
   // Refresh debt of the device models and of the register, for tracing
   initial begin
@@ -1021,6 +1023,7 @@ module tb_dmc;
     $display("tb_dmc: test %s, seed %0d", test_name, seed);
     if (rule_test_known(test_name)) run_rule_test(test_name);
     else if (xing_test_known(test_name)) run_xing_test(test_name);
+    else if (hold_test_known(test_name)) run_hold_test(test_name);
     else run_test(test_name);
     close_models();
     $display("tb_dmc: %0d passed, %0d failed", passed, failed);
