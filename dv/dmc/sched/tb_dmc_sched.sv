@@ -9,6 +9,9 @@ module tb_dmc_sched;
   // Pick-to-issue pipeline of the design, in clocks, as its note states
   localparam int PipeClocks = 3;
 
+  // Wait after which a normal maintenance request goes ahead of queue work
+  localparam int MaintLateClocks = 256;
+
   typedef enum int {
     Set4266,
     SetSlow,
@@ -329,6 +332,16 @@ module tb_dmc_sched;
     );
     int serve = pre + act + col + PipeClocks + 2 * PipeClocks;
     return 8 * (age_limit + 1) + 2 * Entries * serve;
+  endfunction
+
+  // Bound on the wait of a normal REF per bank that queue work keeps back: it turns late, then
+  // its precharge and the refresh each wait for their rules, the masks and the pipeline
+  function automatic int late_refresh_bound(timing_t t);
+    int pre = max3(int'(t.ras), int'(t.rtp), max2(int'(t.wr_pre), PipeClocks));
+    int refresh = max3(
+        max2(int'(t.rp_pb), int'(t.rp_ab)), max2(int'(t.rfc_pb), int'(t.pbr2pbr)), PipeClocks
+    );
+    return MaintLateClocks + pre + refresh + 3 * PipeClocks;
   endfunction
 
   // Place of the next entry
@@ -1180,6 +1193,10 @@ module tb_dmc_sched;
     $display("tb_dmc_sched: a normal maintenance request raised at reset waits behind queue work");
     waiting_maint_test();
 
+    // Normal refresh under row hits that never stop
+    $display("tb_dmc_sched: a late normal refresh goes ahead of endless row hits to its bank");
+    late_maint_test();
+
     // Idle close
     $display("tb_dmc_sched: idle pages close");
     start(set_4266(), 0);
@@ -1410,6 +1427,66 @@ module tb_dmc_sched;
         "tb_dmc_sched: refresh acknowledged %0d clocks after the power-down exit, %0d ACT before it",
         waited, acts_at_maint_ack - acts_before);
     drain(2000);
+  endtask
+
+  // Whether a ready read hits the open row of a bank, as the scheduler sees the queue
+  function automatic bit row_hit_ready(bank_t bank);
+    for (int i = 0; i < Entries; i++) begin
+      if (rd_view[i].valid && rd_view[i].ready && rd_view[i].row_hit && rd_view[i].loc.bank == bank)
+      begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Reads that hit the open row of bank 0 keep coming while a normal REF per bank of bank 0
+  // waits. The scheduler may serve it in a gap of the reads, and must serve it by the bound
+  // once it is late.
+  task automatic late_maint_test();
+    int bound_late;
+    int limit;
+    int waited;
+    int dry;
+    int reads_before;
+    int acks_before;
+    start(set_4266(), 0);
+    profile(100, 0, 0, 0, 1, 1, 32);
+    bound_late = late_refresh_bound(timing);
+    limit = 10 * bound_late;
+
+    // Fill the queue with row hits
+    traffic_on = 1'b1;
+    repeat (300) @(posedge clk);
+    check(bank_open[0] && row_hit_ready(3'd0), "no ready row hit to bank 0 before the refresh");
+
+    // Raise the refresh and wait for its ack
+    acks_before  = maint_acks;
+    reads_before = reads_issued;
+    maint_req   <= '{kind: CmdRefPb, bank: 3'd0, ma: '0, op: '0, force_issue: 1'b0};
+    maint_valid <= 1'b1;
+    @(posedge clk);
+    waited = 0;
+    dry = 0;
+    while (maint_valid && waited < limit) begin
+      if (bank_open[0] && !row_hit_ready(3'd0)) dry++;
+      @(posedge clk);
+      waited++;
+    end
+    traffic_on = 1'b0;
+
+    // Check the wait and that queue work went on meanwhile
+    check(maint_acks == acks_before + 1, $sformatf(
+          "normal refresh under row hits not acknowledged in %0d clocks", waited));
+    check(waited <= bound_late, $sformatf(
+          "normal refresh under row hits waited %0d clocks, bound %0d", waited, bound_late));
+    check(dry == 0, $sformatf("row hits to the refresh's bank ran dry for %0d clocks", dry));
+    check(reads_issued - reads_before >= MaintLateClocks / 8, $sformatf(
+          "only %0d reads issued while the refresh waited", reads_issued - reads_before));
+    $display(
+        "tb_dmc_sched: normal refresh under row hits waited %0d clocks, bound %0d, %0d reads meanwhile",
+        waited, bound_late, reads_issued - reads_before);
+    drain(20000);
   endtask
 
   // Cycle watchdog, so that a hang ends as a failure
