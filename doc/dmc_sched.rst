@@ -338,8 +338,10 @@ sets, an urgent write below the low watermark under reads that are always
 ready, back-to-back row hits and activates, partial writes, a stopped channel,
 the sequencer's commands with hold and power-down, maintenance requests of
 every kind raised while held, MRW, ZQCAL and SRE straight after the precharge
-of open pages, idle closes, and a port that takes no read data while its
-queued reads, the other ports and the writes go on and the queues drain. It
+of open pages, idle closes, a normal refresh that row hits to its bank keep
+back until it is late, against its bound, and a port that takes no read data
+while its queued reads, the other ports and the writes go on and the queues
+drain. It
 prints these figures for information (seeds 1 to 5):
 
 .. list-table::
