@@ -14,6 +14,9 @@ const
   -- with the debt at most PAY_LIMIT
   UPDATE_TICKS : 4;
   PAY_LIMIT : 3;
+  -- the blocked steps of a switch left after an update that ends in them last at
+  -- most TAIL_TICKS intervals
+  TAIL_TICKS : 1;
 
   -- sequencer rules, each false in a counterexample run
   FIX_FSP_BEFORE_CLOCK : true;
@@ -63,6 +66,8 @@ var
   fail : boolean;
   debt : debt_t;
   ticks : 0..SWITCH_TICKS+ABANDON_TICKS;
+  tail : boolean;
+  tail_ticks : 0..TAIL_TICKS;
   ops : 0..MAX_OPS;
 
   -- device
@@ -156,6 +161,14 @@ begin
   return wait = W_XP | wait = W_XSR | wait = W_ZQLAT;
 end;
 
+-- A PHY update request after FSP-OP moved and before dfi_init_start abandons
+-- the switch, because the clock change could otherwise end outside tFC
+function update_abandons() : boolean;
+begin
+  return FIX_FSP_BEFORE_CLOCK & phase = P_SW_INIT & !init_start & !answered & upd_req
+       & !upd_ack;
+end;
+
 -- A switch that sees an update after FSP-OP moved is abandoned before the
 -- acknowledge
 function ack_allowed() : boolean;
@@ -171,6 +184,8 @@ end;
 function urgent() : boolean;
 begin
   return ack_allowed()
+       | update_abandons()
+       | (upd_ack & !upd_req)
        | (init_start & !answered & complete & upd_req)
        | (init_start & answered & !complete & upd_req)
        | (answered & complete)
@@ -313,6 +328,8 @@ procedure resume();
 begin
   phase := P_NORMAL;
   ticks := 0;
+  tail := false;
+  tail_ticks := 0;
   undefine target;
 end;
 
@@ -332,6 +349,8 @@ ruleset boot : set_t do
     fail := false;
     debt := 0;
     ticks := 0;
+    tail := false;
+    tail_ticks := 0;
     ops := 0;
     dev := D_RESET;
     undefine pd_active;
@@ -516,10 +535,8 @@ begin
   end;
 end;
 
--- A PHY update request after FSP-OP moved and before dfi_init_start abandons
--- the switch, because the clock change could otherwise end outside tFC
 rule "sequencer abandons a switch for an update after FSP-OP moved"
-  FIX_FSP_BEFORE_CLOCK & phase = P_SW_INIT & !init_start & !answered & upd_req & !upd_ack
+  update_abandons()
 ==>
 begin
   fail := true;
@@ -567,6 +584,14 @@ end;
 
 rule "refresh falls due in power-down"
   phase = P_PD & debt > 0 & FIX_PD_REFRESH_WAKE & may_issue()
+==>
+begin
+  cmd(C_PDX);
+  phase := P_NORMAL;
+end;
+
+rule "power-down left for an update's pay-down"
+  phase = P_PD & pay_first() & may_issue()
 ==>
 begin
   cmd(C_PDX);
@@ -823,7 +848,6 @@ rule "PHY drops dfi_phyupd_req"
 ==>
 begin
   upd_req := false;
-  upd_ticks := 0;
 end;
 
 rule "sequencer drops dfi_phyupd_ack"
@@ -831,6 +855,11 @@ rule "sequencer drops dfi_phyupd_ack"
 ==>
 begin
   upd_ack := false;
+  upd_ticks := 0;
+  if refresh_blocked() then
+    tail := true;
+    tail_ticks := 0;
+  end;
 end;
 
 -- Time
@@ -838,14 +867,16 @@ end;
 -- A refresh interval passes. Steps of the sequencer outside the states below are
 -- short against an interval. The blocked steps of a switch take at most
 -- SWITCH_TICKS intervals, and an abandoned switch ABANDON_TICKS more. An
--- acknowledged PHY update lasts at most UPDATE_TICKS intervals in any state.
+-- acknowledged PHY update lasts at most UPDATE_TICKS intervals in any state, and
+-- the blocked steps left after one at most TAIL_TICKS.
 rule "refresh interval passes"
   (phase = P_NORMAL | phase = P_PD | phase = P_SR | refresh_blocked() | refresh_allowed()
    | upd_ack)
   & !changing & !urgent() & !short_wait()
   & (upd_ack -> upd_ticks < UPDATE_TICKS)
   & ((refresh_blocked() & !upd_ack) ->
-       ticks < SWITCH_TICKS + (abandoning() ? ABANDON_TICKS : 0))
+       ticks < SWITCH_TICKS + (abandoning() ? ABANDON_TICKS : 0)
+       & (tail -> tail_ticks < TAIL_TICKS))
 ==>
 begin
   if upd_req & !upd_ack then
@@ -855,6 +886,9 @@ begin
     upd_ticks := upd_ticks + 1;
   elsif refresh_blocked() then
     ticks := ticks + 1;
+    if tail then
+      tail_ticks := tail_ticks + 1;
+    end;
   end;
   if counting() then
     debt := debt + 1;

@@ -176,6 +176,7 @@ run dmc_seq_no_pd_wake lnd_dmc_seq FIX_PD_REFRESH_WAKE "refresh debt"
 run dmc_seq_no_refuse lnd_dmc_seq FIX_REFUSE_BUSY "$device"
 run dmc_seq_no_mrr_state lnd_dmc_seq FIX_MRR_STATE "$device"
 run dmc_seq_no_update_paydown lnd_dmc_seq FIX_UPDATE_PAYDOWN "refresh debt"
+run dmc_seq_long_tail lnd_dmc_seq - "refresh debt" TAIL_TICKS=2
 
 echo "$passed passed, $failed failed"
 if [ $failed -ne 0 ]; then
