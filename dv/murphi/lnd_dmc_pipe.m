@@ -7,6 +7,7 @@ const
   READ_ENTRIES : 2;
   WRITE_ENTRIES : 2;
   B_DEPTH : 4;
+  RETURN_LINES : 2;
   HIGH_MARK : 2;
   LOW_MARK : 0;
   BATCH_CYCLES : 2;
@@ -27,7 +28,8 @@ const
   FIX_SAME_ID_ORDER : true;
   FIX_ID_CHANNEL_HOLD : true;
   FIX_COUNT_AT_R : true;
-  FIX_RETURN_SLOT : true;
+  FIX_RETURN_LINE : true;
+  FIX_DISPATCH_RESERVE : true;
   FIX_PURGE : true;
 
 type
@@ -64,9 +66,11 @@ type
     purging : boolean;
     out_far : boolean;
     out_count : 0..TOTAL_REQS;
-    slot_busy : boolean;
-    near_buf : pick_t;
+    lines : 0..TOTAL_REQS;
+    near_buf : array [0..RETURN_LINES-1] of pick_t;
+    near_n : 0..RETURN_LINES;
     far_buf : pick_t;
+    held : boolean;
     bq : array [0..B_DEPTH-1] of pick_t;
     bn : 0..B_DEPTH;
   end;
@@ -116,12 +120,18 @@ begin
   return false;
 end;
 
--- A queued read can be picked: hazards clear, a return slot free, no older read
--- of its port and ID in the queue
+function line_free(p : port_t) : boolean;
+begin
+  return port[p].lines < RETURN_LINES;
+end;
+
+-- A queued read can be picked once its hazards are clear and no older read of its
+-- port and ID is queued. Without the reservation at dispatch it also needs a free
+-- return line.
 function read_ready(k : tag_t) : boolean;
 begin
   return queued(k) & !req[k].write & !blocked(k)
-       & (FIX_RETURN_SLOT -> !port[req[k].port].slot_busy)
+       & (!FIX_DISPATCH_RESERVE & FIX_RETURN_LINE -> line_free(req[k].port))
        & (FIX_SAME_ID_ORDER -> !older_same_id(k));
 end;
 
@@ -194,6 +204,13 @@ begin
   return -1;
 end;
 
+-- The dispatcher takes a read of port p only with a line of its return buffer free
+function may_dispatch(p : port_t) : boolean;
+begin
+  return fifo_head(p, false, false) != -1
+       & (FIX_DISPATCH_RESERVE & FIX_RETURN_LINE -> line_free(p));
+end;
+
 -- The core holds nothing of port p: no read queued, picked or buffered
 function core_clear(p : port_t) : boolean;
 begin
@@ -211,9 +228,13 @@ begin
   return req[k].write & req[k].st = R_ISSUED & req[k].bsent;
 end;
 
+-- Reads of a port whose master holds RREADY low need not complete
 function all_done() : boolean;
 begin
-  return made = TOTAL_REQS & forall k : tag_t do request_done(k) end;
+  return made = TOTAL_REQS
+       & forall k : tag_t do
+           request_done(k) | (!req[k].write & port[req[k].port].held)
+         end;
 end;
 
 -- State changes
@@ -301,12 +322,13 @@ begin
       "read returns a value other than the last write accepted before it";
     if req[k].discard then
       req[k].st := R_DONE;
-      port[p].slot_busy := false;
+      port[p].lines := port[p].lines - 1;
     else
-      if port[p].near_buf != -1 then
-        error "read data with no free return slot";
+      if port[p].near_n = RETURN_LINES then
+        error "read data with no free return line";
       end;
-      port[p].near_buf := k;
+      port[p].near_buf[port[p].near_n] := k;
+      port[p].near_n := port[p].near_n + 1;
       req[k].st := R_BUFFER;
       if !FIX_COUNT_AT_R then
         port[p].out_count := port[p].out_count - 1;
@@ -330,9 +352,13 @@ begin
     port[p].epoch := 0;
     port[p].purging := false;
     port[p].out_count := 0;
-    port[p].slot_busy := false;
-    port[p].near_buf := -1;
+    port[p].lines := 0;
+    for i : 0..RETURN_LINES-1 do
+      port[p].near_buf[i] := -1;
+    end;
+    port[p].near_n := 0;
     port[p].far_buf := -1;
+    port[p].held := false;
     for i : 0..B_DEPTH-1 do
       port[p].bq[i] := -1;
     end;
@@ -411,7 +437,7 @@ end;
 
 ruleset p : port_t; far : boolean do
   rule "port sends R"
-    (far -> port[p].far_buf != -1) & (!far -> port[p].near_buf != -1)
+    !port[p].held & (far -> port[p].far_buf != -1) & (!far -> port[p].near_n > 0)
   ==>
   var k : tag_t;
   begin
@@ -419,9 +445,16 @@ ruleset p : port_t; far : boolean do
       k := port[p].far_buf;
       port[p].far_buf := -1;
     else
-      k := port[p].near_buf;
-      port[p].near_buf := -1;
-      port[p].slot_busy := false;
+      k := port[p].near_buf[0];
+      for i : 0..RETURN_LINES-1 do
+        if i < RETURN_LINES - 1 then
+          port[p].near_buf[i] := port[p].near_buf[i+1];
+        else
+          port[p].near_buf[i] := -1;
+        end;
+      end;
+      port[p].near_n := port[p].near_n - 1;
+      port[p].lines := port[p].lines - 1;
     end;
     assert req[k].epoch = port[p].epoch "R answers a read accepted before the port reset";
     for j : tag_t do
@@ -480,11 +513,14 @@ ruleset p : port_t do
       end;
     end;
     if FIX_PURGE then
-      if port[p].near_buf != -1 then
-        req[port[p].near_buf].st := R_DONE;
-        port[p].near_buf := -1;
-        port[p].slot_busy := false;
+      for i : 0..RETURN_LINES-1 do
+        if i < port[p].near_n then
+          req[port[p].near_buf[i]].st := R_DONE;
+        end;
+        port[p].near_buf[i] := -1;
       end;
+      port[p].lines := port[p].lines - port[p].near_n;
+      port[p].near_n := 0;
       port[p].purging := true;
     end;
     if port[p].far_buf != -1 then
@@ -506,6 +542,14 @@ ruleset p : port_t do
   begin
     port[p].purging := false;
   end;
+
+  -- One master at a time stops taking read data and never takes it again
+  rule "master holds RREADY low"
+    forall q : port_t do !port[q].held end
+  ==>
+  begin
+    port[p].held := true;
+  end;
 end;
 
 -- Clock: the picked command issues, the pick takes one entry, the dispatcher
@@ -515,10 +559,9 @@ end;
 -- the entry picked (-1 for none, TOTAL_REQS for the stream)
 ruleset rp : port_opt_t; wp : port_opt_t; pk : pick_t do
   rule "clock"
-    -- dispatch a read whenever one waits and an entry is free
-    (rp = NUM_PORTS ->
-       rn = READ_ENTRIES | forall p : port_t do fifo_head(p, false, false) = -1 end)
-    & (rp != NUM_PORTS -> rn < READ_ENTRIES & fifo_head(rp, false, false) != -1)
+    -- dispatch a read whenever one may go and an entry is free
+    (rp = NUM_PORTS -> rn = READ_ENTRIES | forall p : port_t do !may_dispatch(p) end)
+    & (rp != NUM_PORTS -> rn < READ_ENTRIES & may_dispatch(rp))
     & (wp = NUM_PORTS ->
        wn = WRITE_ENTRIES | forall p : port_t do fifo_head(p, true, false) = -1 end)
     & (wp != NUM_PORTS -> wn < WRITE_ENTRIES & fifo_head(wp, true, false) != -1)
@@ -550,10 +593,9 @@ ruleset rp : port_opt_t; wp : port_opt_t; pk : pick_t do
         remove_write(pk);
       else
         remove_read(pk);
-        if port[req[pk].port].slot_busy then
-          error "return slot taken twice";
+        if !FIX_DISPATCH_RESERVE then
+          port[req[pk].port].lines := port[req[pk].port].lines + 1;
         end;
-        port[req[pk].port].slot_busy := true;
       end;
       req[pk].st := R_PICKED;
       clear_entry(pk);
@@ -609,6 +651,9 @@ ruleset rp : port_opt_t; wp : port_opt_t; pk : pick_t do
     -- read enters: it waits for every older write of its line, which turns urgent
     if rp != NUM_PORTS then
       kr := fifo_head(rp, false, false);
+      if FIX_DISPATCH_RESERVE then
+        port[rp].lines := port[rp].lines + 1;
+      end;
       req[kr].st := R_QUEUED;
       req[kr].version := ref[req[kr].line];
       req[kr].age := 0;
@@ -695,6 +740,9 @@ end;
 
 invariant "DRAM holds the last accepted write once the queues are empty"
   (rn = 0 & wn = 0 & picked = -1) -> forall x : line_t do dram[x] = ref[x] end;
+
+invariant "reserved lines cover the return buffer"
+  forall p : port_t do port[p].near_n <= port[p].lines end;
 
 invariant "forced entry is queued"
   forced != -1 -> queued(forced);

@@ -147,6 +147,7 @@ device='command \|REF all banks with\|MRW with\|SRE with\|SRX outside\|ZQCAL LAT
 seq_progress='every operation ends\|deadlock\|not acknowledged within the limit'
 
 run dmc_pipe lnd_dmc_pipe - -
+run dmc_pipe_one_line lnd_dmc_pipe - - RETURN_LINES=1
 run dmc_seq lnd_dmc_seq - -
 
 run dmc_pipe_no_read_hazard lnd_dmc_pipe FIX_READ_HAZARD "$dmc_data"
@@ -160,7 +161,8 @@ run dmc_pipe_no_force_ready lnd_dmc_pipe FIX_FORCE_READY "$dmc_progress"
 run dmc_pipe_no_id_order lnd_dmc_pipe FIX_SAME_ID_ORDER "$dmc_order"
 run dmc_pipe_no_id_hold lnd_dmc_pipe FIX_ID_CHANNEL_HOLD "$dmc_order"
 run dmc_pipe_no_count_at_r lnd_dmc_pipe FIX_COUNT_AT_R "$dmc_order"
-run dmc_pipe_no_return_slot lnd_dmc_pipe FIX_RETURN_SLOT "return slot"
+run dmc_pipe_no_return_line lnd_dmc_pipe FIX_RETURN_LINE "return line"
+run dmc_pipe_no_dispatch_reserve lnd_dmc_pipe FIX_DISPATCH_RESERVE "$dmc_progress" RETURN_LINES=1
 run dmc_pipe_no_purge lnd_dmc_pipe FIX_PURGE "accepted before the port reset"
 
 run dmc_seq_no_fsp_before_clock lnd_dmc_seq FIX_FSP_BEFORE_CLOCK "$device"
