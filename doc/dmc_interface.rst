@@ -676,15 +676,20 @@ debt needs paying, in which case the channels first leave power-down and the
 state becomes Normal and then PhyUpdate. During a switch, from the MR13 write
 of step 6 to the end of the FC wait that follows the clock change, or the end
 of the abandon path's second FC wait, the switch or the abandon path runs on
-to that point before the debt is paid.
+to that point before the debt is paid. An update that ends in those steps can
+leave the debt at +57, so the rest of them must take at most 7 eighths of the
+interval in force. With ``FC`` at 250 ns, two ``FC`` waits and the mode
+register writes take about 5 eighths of the shortest interval (REFI / 4), and
+you must keep ``FC`` of every set within that bound.
 
 The acknowledge follows the request within ``RL + RDLAT_MAX + 8`` DFI clocks
 of the active set plus the command in progress (at most ``RFC_AB`` in Normal,
 at most ``FC`` during a switch). A pay-down adds ``RAS + RP_AB`` for the
 precharge and ``RFC_AB + 8`` for each round of REF all banks, which goes to
 every channel above +23 in the same DFI clock. There are at most nine rounds
-while ``RFC_AB + 8`` is at most three eighths of the interval in force. It also adds the power-down exit, or the rest of a switch's clock
-change up to the end of its FC wait (at most two ``FC`` and two ``MRW``). At
+while ``RFC_AB + 8`` is at most three eighths of the interval in force. It
+also adds the power-down exit, or the rest of a switch's clock change up to the
+end of its FC wait (at most two ``FC`` and two ``MRW``). At
 LPDDR4X-4266 (``RFC_AB`` 150, ``RAS`` 23, ``RP_AB`` 12, ``RL`` 9,
 ``RDLAT_MAX`` 6) the acknowledge of a request in Normal or PowerDown
 therefore comes within 1,650 DFI clocks of the request.
