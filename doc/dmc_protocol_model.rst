@@ -410,14 +410,13 @@ A switch after an update
   An update taken in the blocked steps of a switch (steps 4 to 8, or the
   abandon path) is acknowledged at up to +24 and can end at +57, and the
   switch then goes on through steps 6 to 8 or the abandon path, where no
-  refresh can go, before it pays the debt again. The specification must
-  bound the time from the end of such an update to the end of the FC wait
-  (or of the abandon path) to 7 eighths of the interval in force, or the
-  switch must pay the debt down to zero again before step 6 after an
-  update. With ``FC`` at 250 ns, two ``FC`` waits and the MRW commands take
-  about 5 eighths of the shortest interval, so the design meets the bound,
-  but the specification does not state it. The model allows one interval, and
-  ``dmc_seq_long_tail`` shows that two take the debt to +9 intervals.
+  refresh can go, before it pays the debt again. The specification therefore
+  bounds the time from the end of such an update to the end of the FC wait
+  (or of the abandon path) to 7 eighths of the interval in force (PHY and
+  controller updates). With ``FC`` at 250 ns, two ``FC`` waits and the MRW
+  commands take about 5 eighths of the shortest interval. The model allows
+  one interval, and ``dmc_seq_long_tail`` shows that two take the debt to +9
+  intervals.
 
 Requests in PowerDown
   A switch or self-refresh entry taken in PowerDown first leaves power-down
