@@ -499,6 +499,7 @@ module tb_sys #(
       .dfi_ctrlupd_req  (dfi_ctrlupd_req),
       .dfi_ctrlupd_ack  (dfi_ctrlupd_ack),
       .dfi_cs           (dfi_cs),
+      .dfi_address      (dfi_address),
       .dfi_rddata_en    (dfi_rddata_en),
       .dfi_wrdata_en    (dfi_wrdata_en)
   );
