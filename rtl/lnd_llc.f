@@ -32,6 +32,7 @@ rtl/slice/lnd_tag_pipe_arb.sv
 rtl/slice/lnd_tag_pipe_victim.sv
 rtl/slice/lnd_tag_pipe_decide.sv
 rtl/slice/lnd_tag_pipe_data.sv
+rtl/slice/lnd_tag_pipe_readout.sv
 rtl/slice/lnd_tag_pipe.sv
 rtl/slice/lnd_maint_walk.sv
 rtl/slice/lnd_part_count.sv

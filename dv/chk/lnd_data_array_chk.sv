@@ -12,8 +12,10 @@ module lnd_data_array_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input da_req_t tag_data_req_s3,
     input logic    tag_data_wr_valid_s6,
-    input da_req_t tag_data_wr_s6
+    input da_req_t tag_data_wr_s6,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic    tag_data_out_valid,
+    input set_idx_t tag_data_out_set
 );
 
   localparam int BankBits = 2;
@@ -32,6 +34,17 @@ module lnd_data_array_chk
                    !(tag_data_req_valid_s3 && tag_data_wr_valid_s6
                      && tag_data_req_s3.set[BankBits-1:0] == tag_data_wr_s6.set[BankBits-1:0]))
   else $error("lnd_data_array: S3 access and S6 write on one bank");
+
+  // A read-out takes a bank that neither the S3 access nor the S6 write uses
+  assert property (@(posedge clk) disable iff (!rst_n) tag_data_out_valid |->
+                   int'(tag_data_out_set) < SetsPerSlice)
+  else $error("lnd_data_array: read-out set beyond the slice");
+  assert property (@(posedge clk) disable iff (!rst_n) tag_data_out_valid |->
+                   !(tag_data_req_valid_s3
+                     && tag_data_req_s3.set[BankBits-1:0] == tag_data_out_set[BankBits-1:0])
+                   && !(tag_data_wr_valid_s6
+                     && tag_data_wr_s6.set[BankBits-1:0] == tag_data_out_set[BankBits-1:0]))
+  else $error("lnd_data_array: read-out in a bank that another access uses");
 
   // The S6 write stores whole granules of the line its slot read at S3
   assert property (@(posedge clk) disable iff (!rst_n) tag_data_wr_valid_s6 |->

@@ -15,6 +15,11 @@ module lnd_evict_chk
     input evict_alloc_t                     tag_evict_alloc_s2,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [EvictIdxWidth-1:0] evict_tag_alloc_idx_s2,
+    input logic         [  EvictIdxWidth:0] tag_evict_reserve_s2,
+    input logic                             tag_evict_out_alloc_valid,
+    input line_addr_t                       tag_evict_out_alloc_line,
+    input logic         [EvictIdxWidth-1:0] evict_tag_out_alloc_idx,
+    input logic         [  EvictIdxWidth:0] reserved_q,
     input logic                             tag_evict_data_valid_s6,
     input logic         [EvictIdxWidth-1:0] tag_evict_data_idx_s6,
     input line_data_t                       tag_evict_data_s6,
@@ -136,11 +141,19 @@ module lnd_evict_chk
         entry_aw_done_q[aw_entry_q] <= 1'b1;
       end
       if (tag_evict_alloc_valid_s2) begin
-        alloc_seq_q <= alloc_seq_q + 1;
         entry_live_q[evict_tag_alloc_idx_s2] <= 1'b1;
         entry_aw_done_q[evict_tag_alloc_idx_s2] <= 1'b0;
         entry_seq_q[evict_tag_alloc_idx_s2] <= alloc_seq_q;
         entry_line_q[evict_tag_alloc_idx_s2] <= tag_evict_alloc_s2.line_addr;
+      end
+      if (tag_evict_out_alloc_valid) begin
+        entry_live_q[evict_tag_out_alloc_idx] <= 1'b1;
+        entry_aw_done_q[evict_tag_out_alloc_idx] <= 1'b0;
+        entry_seq_q[evict_tag_out_alloc_idx] <= alloc_seq_q;
+        entry_line_q[evict_tag_out_alloc_idx] <= tag_evict_out_alloc_line;
+      end
+      if (tag_evict_alloc_valid_s2 || tag_evict_out_alloc_valid) begin
+        alloc_seq_q <= alloc_seq_q + 1;
       end
     end
   end
@@ -239,10 +252,31 @@ module lnd_evict_chk
       tag_evict_alloc_s2.line_addr
   ) == slice_idx_t'(SliceIndex))
   else $error("lnd_evict: allocation for another slice's line");
-  assert property (@(posedge clk) disable iff (!rst_n) int'(evict_tag_free_count) + $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) int'(evict_tag_free_count) +
+                   int'(reserved_q) + $countones(
       live_q
   ) == NumEvict)
-  else $error("lnd_evict: free count differs from the live entries");
+  else $error("lnd_evict: free and reserved counts differ from the live entries");
+
+  // Reservations come out of the free entries, and each read-out takes a reserved one
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tag_evict_reserve_s2) +
+                   int'(tag_evict_alloc_valid_s2) <= int'(evict_tag_free_count))
+  else $error("lnd_evict: more entries reserved and allocated than are free");
+  assert property (@(posedge clk) disable iff (!rst_n) tag_evict_out_alloc_valid |->
+                   !live_q[evict_tag_out_alloc_idx] && reserved_q != '0)
+  else $error("lnd_evict: read-out allocation of a live entry or without a reservation");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (tag_evict_out_alloc_valid && tag_evict_alloc_valid_s2) |->
+                   evict_tag_out_alloc_idx != evict_tag_alloc_idx_s2)
+  else $error("lnd_evict: read-out and S2 allocations of one entry");
+  assert property (@(posedge clk) disable iff (!rst_n) tag_evict_out_alloc_valid |-> slice_of(
+      tag_evict_out_alloc_line
+  ) == slice_idx_t'(SliceIndex))
+  else $error("lnd_evict: read-out allocation for another slice's line");
+
+  // An entry sends AW only once its line data is in
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> has_data_q[aw_entry_q])
+  else $error("lnd_evict: AW of an entry whose line data is not in");
   assert property (@(posedge clk) disable iff (!rst_n) evict_live == entry_live_q)
   else $error("lnd_evict: live entries differ from allocations less retirements");
 

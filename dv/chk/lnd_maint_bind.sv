@@ -32,6 +32,7 @@ bind lnd_maint_walk lnd_maint_walk_chk #(
     .tag_walk_take_s0       (tag_walk_take_s0),
     .tag_walk_rsp_valid     (tag_walk_rsp_valid),
     .tag_walk_rsp           (tag_walk_rsp),
+    .tag_walk_busy          (tag_walk_busy),
     .evict_walk_free_count  (evict_walk_free_count),
     .evict_walk_live        (evict_walk_live),
     .evict_walk_retire_valid(evict_walk_retire_valid),

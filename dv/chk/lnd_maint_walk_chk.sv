@@ -17,6 +17,7 @@ module lnd_maint_walk_chk
     input logic                             tag_walk_take_s0,
     input logic                             tag_walk_rsp_valid,
     input walk_rsp_t                        tag_walk_rsp,
+    input logic                             tag_walk_busy,
     input logic       [EvictCountWidth-1:0] evict_walk_free_count,
     input logic       [       NumEvict-1:0] evict_walk_live,
     input logic                             evict_walk_retire_valid,
@@ -51,6 +52,8 @@ module lnd_maint_walk_chk
   logic                           complete_q;
   logic       [SetCountWidth-1:0] dirty_sets_next;
   logic                           last_rsp;
+  logic                           results_in_q;
+  logic                           all_in;
   evict_vec_t                     snapshot_q;
   maint_cmd_t                     cmd_q;
   evict_vec_t                     retire_vec;
@@ -151,17 +154,27 @@ module lnd_maint_walk_chk
   assign last_rsp = walking_q && tag_walk_rsp_valid && (first_count_q == AllSets)
       && !taken_q[0].valid && !taken_q[1].valid && !tag_walk_take_s0 && (dirty_sets_next == '0);
 
+  // The walk is complete once the last result is in and no read-out waits for its entry
+  assign all_in = (last_rsp || results_in_q) && !tag_walk_busy && !complete_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      complete_q <= 1'b0;
-      snapshot_q <= '0;
+      complete_q   <= 1'b0;
+      results_in_q <= 1'b0;
+      snapshot_q   <= '0;
     end else begin
       if (maint_walk_start) begin
-        complete_q <= 1'b0;
-      end else if (last_rsp) begin
-        complete_q <= 1'b1;
+        complete_q   <= 1'b0;
+        results_in_q <= 1'b0;
+      end else begin
+        if (last_rsp) begin
+          results_in_q <= 1'b1;
+        end
+        if (all_in) begin
+          complete_q <= 1'b1;
+        end
       end
-      if (last_rsp) begin
+      if (all_in) begin
         snapshot_q <= evict_walk_live & ~retire_vec;
       end else begin
         snapshot_q <= snapshot_q & ~retire_vec;
@@ -223,7 +236,7 @@ module lnd_maint_walk_chk
   else $error("lnd_maint_walk: start while a walk runs");
   assert property (@(posedge clk) disable iff (!rst_n) !walk_idle |-> $stable(maint_walk_cmd))
   else $error("lnd_maint_walk: command changed during the walk");
-  assert property (@(posedge clk) disable iff (!rst_n) tag_walk_take_s0 |-> !complete_q)
+  assert property (@(posedge clk) disable iff (!rst_n) tag_walk_take_s0 |-> !results_in_q)
   else $error("lnd_maint_walk: slot taken after the walk was complete");
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_maint_done |-> walking_q && complete_q && (snapshot_q == '0))

@@ -17,6 +17,7 @@ bind lnd_slice lnd_slice_chk #(
     .hit_line_s2     (u_tag_pipe.slot_s2_q.hdr.line_addr),
     .evict_live      (evict_live),
     .evict_free_count(evict_tag_free_count),
+    .evict_reserved  (u_evict.reserved_q),
     .evict_b_done    (u_evict.b_done_q),
     .evict_key       (u_evict.line_key_q),
     .pf_pop          (tag_pf_pop),
@@ -41,7 +42,8 @@ bind lnd_slice lnd_slice_chk #(
 
 bind lnd_tag_pipe lnd_tag_pipe_chk #(
     .RspQueueDepth(RspQueueDepth),
-    .CreditWidth  (CreditWidth)
+    .CreditWidth  (CreditWidth),
+    .SetsPerSlice (SetsPerSlice)
 ) u_lnd_tag_pipe_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -105,7 +107,17 @@ bind lnd_tag_pipe lnd_tag_pipe_chk #(
     .src_partial         (u_issue.src_partial_s0),
     .src_gnt             (u_issue.gnt_s0),
     .urgent              (u_issue.u_arb.urgent_q),
-    .urgent_set          (u_issue.u_arb.urgent_set_q)
+    .urgent_set          (u_issue.u_arb.urgent_set_q),
+    .walk_pick_s2        (walk_pick_s2_q),
+    .out_push_s2         (walk_out_push_s2),
+    .out_ways_s2         (walk_out_ways_s2),
+    .reserve_s2          (tag_evict_reserve_s2),
+    .out_launch          (tag_data_out_valid),
+    .out_set             (tag_data_out_set),
+    .out_way             (tag_data_out_way),
+    .evict_s3            (pipe_s3_evict),
+    .evict_data_valid_s6 (u_data.evict_valid_s6_q),
+    .out_data_valid      (out_data_valid)
 );
 
 bind lnd_mshr lnd_mshr_chk u_lnd_mshr_chk (

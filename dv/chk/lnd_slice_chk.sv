@@ -23,6 +23,7 @@ module lnd_slice_chk
     // eviction buffer
     input logic [NumEvict-1:0] evict_live,
     input logic [EvictCountWidth-1:0] evict_free_count,
+    input logic [EvictCountWidth-1:0] evict_reserved,
     input logic [NumEvict-1:0] evict_b_done,
     input logic [NumEvict-1:0][LineAddrWidth-1:SliceIdxWidth] evict_key,
     // prefill queue
@@ -128,7 +129,8 @@ module lnd_slice_chk
   else $error("lnd_slice: DRAM read of a line whose write-back has no B yet");
 
   // Eviction entries are either free or live
-  assert property (@(posedge clk) disable iff (!rst_n) (32'(evict_free_count) + $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) (32'(evict_free_count) +
+                   32'(evict_reserved) + $countones(
       evict_live
   )) == NumEvict)
   else $error("lnd_slice: eviction free count out of step");

@@ -5,7 +5,8 @@ module lnd_tag_pipe_chk
   import lnd_slice_pkg::*;
 #(
     parameter int RspQueueDepth = 16,
-    parameter int CreditWidth   = 6
+    parameter int CreditWidth   = 6,
+    parameter int SetsPerSlice  = 1024
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -74,7 +75,18 @@ module lnd_tag_pipe_chk
     input logic       [     NumSources-1:0]                  src_gnt,
     // urgent port turn
     input logic       [       NumPorts-1:0]                  urgent,
-    input set_idx_t                                          urgent_set
+    input set_idx_t                                          urgent_set,
+    // read-out lane
+    input way_mask_t                                         walk_pick_s2,
+    input logic                                              out_push_s2,
+    input way_mask_t                                         out_ways_s2,
+    input logic       [EvictCountWidth-1:0]                  reserve_s2,
+    input logic                                              out_launch,
+    input set_idx_t                                          out_set,
+    input way_idx_t                                          out_way,
+    input logic                                              evict_s3,
+    input logic                                              evict_data_valid_s6,
+    input logic                                              out_data_valid
 );
 
   // Slot bounds proved on the arbiter, counted in cycles an offer waits without a grant
@@ -215,12 +227,65 @@ module lnd_tag_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid == $past(walk_take, 3))
   else $error("lnd_tag_pipe: walk result out of step with the taken slots");
 
-  // A walk clears dirty only on the way it writes back through an eviction entry in that slot
+  // Sets with ways still to read out, as handed over at S2 and taken by each read-out
+  logic [SetsPerSlice-1:0][NumWays-1:0] out_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_pending_q <= '0;
+    end else begin
+      if (out_launch) begin
+        out_pending_q[out_set][out_way] <= 1'b0;
+      end
+      if (out_push_s2) begin
+        out_pending_q[set_s2] <= out_ways_s2;
+      end
+    end
+  end
+
+  // A walk slot hands over only lines it took with their reserved entries, and the slot
+  // clears dirty exactly on the line it reads at S3 and those it hands over
+  assert property (@(posedge clk) disable iff (!rst_n) out_push_s2 |->
+      (walk_s2 && tag_evict_alloc_ok(
+      evict_alloc_valid_s2, data_op_s2
+  ) && ((out_ways_s2 & walk_pick_s2) == '0) && (out_pending_q[set_s2] == '0)))
+  else $error("lnd_tag_pipe: read-out handed over without the slot's own write-back");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(reserve_s2) == (out_push_s2 ? $countones(
+      out_ways_s2
+  ) : 0))
+  else $error("lnd_tag_pipe: reserved entries differ from the ways handed over");
   assert property (@(posedge clk) disable iff (!rst_n) (walk_s2 && (dirty_cleared_s2 != '0)) |->
       (tag_evict_alloc_ok(
       evict_alloc_valid_s2, data_op_s2
-  ) && (dirty_cleared_s2 == way_mask_t'(1 << data_op_s2.way))))
+  ) && (dirty_cleared_s2 == (way_mask_t'(1 << data_op_s2.way) | (out_push_s2 ? out_ways_s2 : '0)))))
   else $error("lnd_tag_pipe: walk cleared a dirty way without a write-back");
+
+  // No slot issues to a set whose walk slot in S2 hands over lines, or with a line still to
+  // read out
+  for (genvar src = 0; src < NumSources; src++) begin : g_out_hold
+    assert property (@(posedge clk) disable iff (!rst_n) src_gnt[src] |->
+        ((out_pending_q[src_set[src]] == '0) && !(out_push_s2 && (src_set[src] == set_s2))))
+    else $error("lnd_tag_pipe: source %0d issued to a set held for read-outs", src);
+  end
+
+  // A read-out reads a handed-over way in a bank that no other access uses, and its line
+  // meets no other line at the eviction buffer
+  assert property (@(posedge clk) disable iff (!rst_n) out_launch |-> out_pending_q[out_set][out_way])
+  else $error("lnd_tag_pipe: read-out of a way not handed over");
+  assert property (@(posedge clk) disable iff (!rst_n) out_launch |->
+      (!(da_req_valid_s3 && (bank_of(
+      da_req_s3.set
+  ) == bank_of(
+      out_set
+  ))) && !(da_wr_valid_s6 && (bank_of(
+      da_wr_s6.set
+  ) == bank_of(
+      out_set
+  ))) && !evict_s3))
+  else $error("lnd_tag_pipe: read-out while its bank or the eviction buffer port is in use");
+  assert property (@(posedge clk) disable iff (!rst_n) !(evict_data_valid_s6 && out_data_valid))
+  else $error("lnd_tag_pipe: read-out line and pipeline line into the eviction buffer at once");
 
   // One prefill slot in flight, popped only by an accepted prefill slot
   assert property (@(posedge clk) disable iff (!rst_n) pf_take |-> (!prefill_s1 && !prefill_s2))

@@ -18,22 +18,27 @@ module lnd_data_array_tb
 
   typedef logic [GranulesPerLine-1:0] gran_mask_t;
 
-  logic                      clk;
-  logic                      rst_n;
-  logic                      req_valid_s3;
-  da_req_t                   req_s3;
-  logic                      wr_valid_s6;
-  da_req_t                   wr_s6;
-  logic                      rsp_valid_s5;
-  da_rsp_t                   rsp_s5;
+  logic                       clk;
+  logic                       rst_n;
+  logic                       req_valid_s3;
+  da_req_t                    req_s3;
+  logic                       wr_valid_s6;
+  da_req_t                    wr_s6;
+  logic                       rsp_valid_s5;
+  da_rsp_t                    rsp_s5;
+  logic                       out_valid;
+  set_idx_t                   out_set;
+  way_idx_t                   out_way;
+  logic                       out_rsp_valid;
+  da_rsp_t                    out_rsp;
 
   // Reference image, one entry per line of the slice
-  logic    [GranuleBits-1:0] model_data     [Lines] [GranulesPerLine];
-  logic                      model_poison   [Lines] [GranulesPerLine];
-  int                        model_flips    [Lines] [GranulesPerLine];
-  logic    [   CodeBits-1:0] model_flip_mask[Lines] [GranulesPerLine];
-  bit                        model_written  [Lines];
-  int                        pool           [    $];
+  logic     [GranuleBits-1:0] model_data     [Lines] [GranulesPerLine];
+  logic                       model_poison   [Lines] [GranulesPerLine];
+  int                         model_flips    [Lines] [GranulesPerLine];
+  logic     [   CodeBits-1:0] model_flip_mask[Lines] [GranulesPerLine];
+  bit                         model_written  [Lines];
+  int                         pool           [    $];
 
   // Reads in flight
   typedef struct {
@@ -44,6 +49,7 @@ module lnd_data_array_tb
     gran_mask_t uncorrectable;
   } expect_t;
   expect_t expect_queue[$];
+  expect_t out_queue[$];
 
   // Pending read-modify-write halves
   typedef struct {
@@ -67,6 +73,7 @@ module lnd_data_array_tb
   int                  writes;
   int                  rmws;
   int                  flips;
+  int                  readouts;
 
   lnd_data_array #(
       .SetsPerSlice(SetsPerSlice)
@@ -78,7 +85,12 @@ module lnd_data_array_tb
       .tag_data_wr_valid_s6 (wr_valid_s6),
       .tag_data_wr_s6       (wr_s6),
       .data_tag_rsp_valid_s5(rsp_valid_s5),
-      .data_tag_rsp_s5      (rsp_s5)
+      .data_tag_rsp_s5      (rsp_s5),
+      .tag_data_out_valid   (out_valid),
+      .tag_data_out_set     (out_set),
+      .tag_data_out_way     (out_way),
+      .data_tag_out_valid   (out_rsp_valid),
+      .data_tag_out         (out_rsp)
   );
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_flip_bank
@@ -174,6 +186,71 @@ module lnd_data_array_tb
     return mask;
   endfunction
 
+  // Compare a read-out with the oldest expected one
+  task automatic check_out_response();
+    expect_t expected;
+    if (out_queue.size() != 0 && out_queue[0].due == cycle) begin
+      expected = out_queue.pop_front();
+      if (!out_rsp_valid) begin
+        failed++;
+        $display("FAIL cycle %0d: read-out response missing", cycle);
+      end else begin
+        logic ok;
+        ok = (out_rsp.corrected === expected.corrected)
+            && (out_rsp.uncorrectable === expected.uncorrectable);
+        for (int granule = 0; granule < GranulesPerLine; granule++) begin
+          if (!expected.uncorrectable[granule]
+              && out_rsp.data[granule*GranuleBits+:GranuleBits]
+                 !== expected.data[granule*GranuleBits+:GranuleBits]) begin
+            ok = 1'b0;
+          end
+        end
+        if (ok) begin
+          passed++;
+        end else begin
+          failed++;
+          if (failed <= 10) begin
+            $display("FAIL cycle %0d: read-out corrected %b/%b uncorrectable %b/%b", cycle,
+                     out_rsp.corrected, expected.corrected, out_rsp.uncorrectable,
+                     expected.uncorrectable);
+          end
+        end
+      end
+    end else if (out_rsp_valid) begin
+      failed++;
+      $display("FAIL cycle %0d: unexpected read-out response", cycle);
+    end
+  endtask
+
+  // Read out a whole line in a bank that no other access of the cycle uses
+  task automatic drive_readout(int busy_bank);
+    int line;
+    out_valid = 1'b0;
+    out_set   = '0;
+    out_way   = '0;
+    if (pool.size() == 0 || $urandom_range(2) != 0) begin
+      return;
+    end
+    line = pool[$urandom_range(pool.size()-1)];
+    if (line_bank(
+            line
+        ) == busy_bank || (req_valid_s3 && int'(req_s3.set) % NumBanks == line_bank(
+            line
+        ))) begin
+      return;
+    end
+    foreach (rmw_queue[index]) begin
+      if (rmw_queue[index].line == line) begin
+        return;
+      end
+    end
+    out_valid = 1'b1;
+    out_set   = line_set(line);
+    out_way   = line_way(line);
+    out_queue.push_back(expect_read(line, '1, cycle + 2));
+    readouts++;
+  endtask
+
   // Compare a response with the oldest expected read
   task automatic check_response();
     expect_t expected;
@@ -236,6 +313,17 @@ module lnd_data_array_tb
 
   // One cycle of stimulus, driven after the falling edge
   task automatic drive_cycle(bit allow_new);
+    int busy_bank;
+    busy_bank = drive_pipeline(allow_new);
+    if (allow_new) begin
+      drive_readout(busy_bank);
+    end else begin
+      out_valid = 1'b0;
+    end
+  endtask
+
+  // S3 access and S6 write of a cycle, returning the bank of the S6 write
+  function automatic int drive_pipeline(bit allow_new);
     int line;
     int busy_bank;
     gran_mask_t gran_en;
@@ -269,14 +357,14 @@ module lnd_data_array_tb
     end
 
     if (!allow_new || $urandom_range(9) == 0) begin
-      return;
+      return busy_bank;
     end
 
     // Grow the pool with full-line writes, then mix reads, writes and RMWs
     if (pool.size() < PoolSize && $urandom_range(3) == 0) begin
       line = $urandom_range(Lines - 1);
       if (model_written[line] || line_bank(line) == busy_bank) begin
-        return;
+        return busy_bank;
       end
       data = random_line();
       req_valid_s3 = 1'b1;
@@ -285,19 +373,19 @@ module lnd_data_array_tb
       model_written[line] = 1'b1;
       pool.push_back(line);
       writes++;
-      return;
+      return busy_bank;
     end
     if (pool.size() == 0) begin
-      return;
+      return busy_bank;
     end
 
     line = pool[$urandom_range(pool.size()-1)];
     if (line_bank(line) == busy_bank) begin
-      return;
+      return busy_bank;
     end
     foreach (rmw_queue[index]) begin
       if (rmw_queue[index].line == line) begin
-        return;
+        return busy_bank;
       end
     end
     gran_en = random_granules();
@@ -325,16 +413,18 @@ module lnd_data_array_tb
       reads++;
       rmws++;
     end
-  endtask
+    return busy_bank;
+  endfunction
 
   initial begin
     int seed;
     passed = 0;
     failed = 0;
-    reads  = 0;
+    reads = 0;
     writes = 0;
-    rmws   = 0;
-    flips  = 0;
+    rmws = 0;
+    flips = 0;
+    readouts = 0;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -349,6 +439,9 @@ module lnd_data_array_tb
     wr_valid_s6 = 1'b0;
     req_s3 = '0;
     wr_s6 = '0;
+    out_valid = 1'b0;
+    out_set = '0;
+    out_way = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -356,20 +449,23 @@ module lnd_data_array_tb
     for (cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
       check_response();
+      check_out_response();
 
       // Reset in mid-traffic: reads in flight are lost, the RAM keeps its data
       if (cycle == ResetCycle) begin
         rst_n = 1'b0;
         req_valid_s3 = 1'b0;
         wr_valid_s6 = 1'b0;
+        out_valid = 1'b0;
         #1;
-        if (rsp_valid_s5) begin
+        if (rsp_valid_s5 || out_rsp_valid) begin
           failed++;
           $display("FAIL cycle %0d: response valid in reset", cycle);
         end else begin
           passed++;
         end
         expect_queue.delete();
+        out_queue.delete();
         rmw_queue.delete();
         repeat (2) @(negedge clk);
         rst_n = 1'b1;
@@ -381,8 +477,8 @@ module lnd_data_array_tb
       end
       drive_cycle(1'b1);
       if (cycle % 5000 == 0) begin
-        $display("data_array: cycle %0d, %0d reads, %0d writes, %0d RMWs, %0d flips", cycle, reads,
-                 writes, rmws, flips);
+        $display("data_array: cycle %0d, %0d reads, %0d writes, %0d RMWs, %0d read-outs, %0d flips",
+                 cycle, reads, writes, rmws, readouts, flips);
       end
     end
 
@@ -390,19 +486,23 @@ module lnd_data_array_tb
     repeat (4) begin
       @(negedge clk);
       check_response();
+      check_out_response();
       drive_cycle(1'b0);
       cycle++;
     end
-    if (expect_queue.size() != 0) begin
+    if (expect_queue.size() != 0 || out_queue.size() != 0) begin
       failed++;
-      $display("FAIL: %0d reads never answered", expect_queue.size());
+      $display("FAIL: %0d reads and %0d read-outs never answered", expect_queue.size(),
+               out_queue.size());
     end
-    if (reads < 1000 || flips < 100) begin
+    if (reads < 1000 || readouts < 1000 || flips < 100) begin
       failed++;
-      $display("FAIL: too little traffic, %0d reads and %0d flips", reads, flips);
+      $display("FAIL: too little traffic, %0d reads, %0d read-outs and %0d flips", reads, readouts,
+               flips);
     end
 
-    $display("data_array: %0d reads, %0d writes, %0d RMWs, %0d flips", reads, writes, rmws, flips);
+    $display("data_array: %0d reads, %0d writes, %0d RMWs, %0d read-outs, %0d flips", reads,
+             writes, rmws, readouts, flips);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "data_array: FAIL");

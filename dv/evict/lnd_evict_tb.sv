@@ -34,6 +34,10 @@ module lnd_evict_tb
   evict_match_t                   match_s1;
   logic         [EvictIdxWidth:0] free_count;
   logic                           alloc_valid_s2;
+  logic         [EvictIdxWidth:0] reserve_s2;
+  logic                           out_alloc_valid;
+  line_addr_t                     out_alloc_line;
+  evict_idx_t                     out_alloc_idx;
   evict_alloc_t                   alloc_s2;
   evict_idx_t                     alloc_idx_s2;
   logic                           data_valid_s6;
@@ -200,6 +204,8 @@ module lnd_evict_tb
   int         passed;
   int         failed;
   int         allocs;
+  int         out_allocs;
+  int         reserved;
   int         writes_done;
   int         copies_done;
   int         fills_done;
@@ -211,73 +217,77 @@ module lnd_evict_tb
   lnd_evict #(
       .SliceIndex(SliceIndex)
   ) u_dut (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .tag_evict_lookup_addr_s1(lookup_addr_s1),
-      .evict_tag_match_s1      (match_s1),
-      .evict_tag_free_count    (free_count),
-      .tag_evict_alloc_valid_s2(alloc_valid_s2),
-      .tag_evict_alloc_s2      (alloc_s2),
-      .evict_tag_alloc_idx_s2  (alloc_idx_s2),
-      .tag_evict_data_valid_s6 (data_valid_s6),
-      .tag_evict_data_idx_s6   (data_idx_s6),
-      .tag_evict_data_s6       (data_s6),
-      .tag_evict_strb_s6       (strb_s6),
-      .evict_tag_retire_valid  (retire_valid),
-      .evict_tag_retire_idx    (retire_idx),
-      .evict_live              (live),
-      .mshr_evict_pin_valid    (pin_valid),
-      .mshr_evict_pin_idx      (pin_idx),
-      .mshr_evict_copy_valid   (copy_req_valid),
-      .mshr_evict_copy_idx     (copy_req_idx),
-      .mshr_evict_copy_mshr    (copy_req_mshr),
-      .evict_mshr_copy_valid   (copy_valid),
-      .evict_mshr_copy_mshr    (copy_mshr),
-      .evict_mshr_copy_data    (copy_data),
-      .mshr_evict_ar_valid     (ar_valid),
-      .evict_mshr_ar_ready     (ar_ready),
-      .mshr_evict_ar_addr      (ar_addr),
-      .mshr_evict_ar_id        (ar_id),
-      .evict_mshr_r_valid      (r_valid),
-      .evict_mshr_r_id         (r_id),
-      .evict_mshr_r_beat       (r_beat),
-      .evict_mshr_r_data       (r_data),
-      .evict_mshr_r_err        (r_err),
-      .evict_ctrl_wb_err_valid (wb_err_valid),
-      .evict_ctrl_wb_err       (wb_err),
-      .m_axi_awvalid           (awvalid),
-      .m_axi_awready           (awready),
-      .m_axi_awid              (awid),
-      .m_axi_awaddr            (awaddr),
-      .m_axi_awlen             (awlen),
-      .m_axi_awsize            (awsize),
-      .m_axi_awburst           (awburst),
-      .m_axi_awcache           (awcache),
-      .m_axi_awprot            (awprot),
-      .m_axi_wvalid            (wvalid),
-      .m_axi_wready            (wready),
-      .m_axi_wdata             (wdata),
-      .m_axi_wstrb             (wstrb),
-      .m_axi_wlast             (wlast),
-      .m_axi_bvalid            (bvalid),
-      .m_axi_bready            (bready),
-      .m_axi_bid               (bid),
-      .m_axi_bresp             (bresp),
-      .m_axi_arvalid           (arvalid),
-      .m_axi_arready           (arready),
-      .m_axi_arid              (arid),
-      .m_axi_araddr            (araddr),
-      .m_axi_arlen             (arlen),
-      .m_axi_arsize            (arsize),
-      .m_axi_arburst           (arburst),
-      .m_axi_arcache           (arcache),
-      .m_axi_arprot            (arprot),
-      .m_axi_rvalid            (rvalid),
-      .m_axi_rready            (rready),
-      .m_axi_rid               (rid),
-      .m_axi_rdata             (rdata),
-      .m_axi_rresp             (rresp),
-      .m_axi_rlast             (rlast)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .tag_evict_lookup_addr_s1 (lookup_addr_s1),
+      .evict_tag_match_s1       (match_s1),
+      .evict_tag_free_count     (free_count),
+      .tag_evict_alloc_valid_s2 (alloc_valid_s2),
+      .tag_evict_alloc_s2       (alloc_s2),
+      .evict_tag_alloc_idx_s2   (alloc_idx_s2),
+      .tag_evict_reserve_s2     (reserve_s2),
+      .tag_evict_out_alloc_valid(out_alloc_valid),
+      .tag_evict_out_alloc_line (out_alloc_line),
+      .evict_tag_out_alloc_idx  (out_alloc_idx),
+      .tag_evict_data_valid_s6  (data_valid_s6),
+      .tag_evict_data_idx_s6    (data_idx_s6),
+      .tag_evict_data_s6        (data_s6),
+      .tag_evict_strb_s6        (strb_s6),
+      .evict_tag_retire_valid   (retire_valid),
+      .evict_tag_retire_idx     (retire_idx),
+      .evict_live               (live),
+      .mshr_evict_pin_valid     (pin_valid),
+      .mshr_evict_pin_idx       (pin_idx),
+      .mshr_evict_copy_valid    (copy_req_valid),
+      .mshr_evict_copy_idx      (copy_req_idx),
+      .mshr_evict_copy_mshr     (copy_req_mshr),
+      .evict_mshr_copy_valid    (copy_valid),
+      .evict_mshr_copy_mshr     (copy_mshr),
+      .evict_mshr_copy_data     (copy_data),
+      .mshr_evict_ar_valid      (ar_valid),
+      .evict_mshr_ar_ready      (ar_ready),
+      .mshr_evict_ar_addr       (ar_addr),
+      .mshr_evict_ar_id         (ar_id),
+      .evict_mshr_r_valid       (r_valid),
+      .evict_mshr_r_id          (r_id),
+      .evict_mshr_r_beat        (r_beat),
+      .evict_mshr_r_data        (r_data),
+      .evict_mshr_r_err         (r_err),
+      .evict_ctrl_wb_err_valid  (wb_err_valid),
+      .evict_ctrl_wb_err        (wb_err),
+      .m_axi_awvalid            (awvalid),
+      .m_axi_awready            (awready),
+      .m_axi_awid               (awid),
+      .m_axi_awaddr             (awaddr),
+      .m_axi_awlen              (awlen),
+      .m_axi_awsize             (awsize),
+      .m_axi_awburst            (awburst),
+      .m_axi_awcache            (awcache),
+      .m_axi_awprot             (awprot),
+      .m_axi_wvalid             (wvalid),
+      .m_axi_wready             (wready),
+      .m_axi_wdata              (wdata),
+      .m_axi_wstrb              (wstrb),
+      .m_axi_wlast              (wlast),
+      .m_axi_bvalid             (bvalid),
+      .m_axi_bready             (bready),
+      .m_axi_bid                (bid),
+      .m_axi_bresp              (bresp),
+      .m_axi_arvalid            (arvalid),
+      .m_axi_arready            (arready),
+      .m_axi_arid               (arid),
+      .m_axi_araddr             (araddr),
+      .m_axi_arlen              (arlen),
+      .m_axi_arsize             (arsize),
+      .m_axi_arburst            (arburst),
+      .m_axi_arcache            (arcache),
+      .m_axi_arprot             (arprot),
+      .m_axi_rvalid             (rvalid),
+      .m_axi_rready             (rready),
+      .m_axi_rid                (rid),
+      .m_axi_rdata              (rdata),
+      .m_axi_rresp              (rresp),
+      .m_axi_rlast              (rlast)
   );
 
   initial begin
@@ -364,6 +374,7 @@ module lnd_evict_tb
       write_queue[id].delete();
     end
     data_queue.delete();
+    reserved = 0;
     copy_list.delete();
     copy_id_busy = '0;
     read_id_busy = '0;
@@ -385,6 +396,9 @@ module lnd_evict_tb
     lookup_addr_s1 = '0;
     alloc_valid_s2 = 1'b0;
     alloc_s2 = '0;
+    reserve_s2 = '0;
+    out_alloc_valid = 1'b0;
+    out_alloc_line = '0;
     data_valid_s6 = 1'b0;
     data_idx_s6 = '0;
     data_s6 = '0;
@@ -493,8 +507,24 @@ module lnd_evict_tb
       alloc_s2.partial = ($urandom_range(3) == 0);
     end
 
+    // Reserve entries for read-outs, and allocate reserved ones for whole lines other than the
+    // line allocated at S2, as the set hold of the tag pipeline keeps them apart
+    if (allow_new && $urandom_range(7) == 0) begin
+      int spare;
+      spare = int'(free_count) - int'(alloc_valid_s2);
+      if (spare > 0) begin
+        reserve_s2 = (EvictIdxWidth + 1)'($urandom_range(spare < 3 ? spare : 3));
+      end
+    end
+    if (reserved != 0 && $urandom_range(1) == 0) begin
+      out_alloc_valid = 1'b1;
+      do begin
+        out_alloc_line = pool[$urandom_range(PoolLines-1)];
+      end while (alloc_valid_s2 && out_alloc_line == alloc_s2.line_addr);
+    end
+
     // Line data four cycles after allocation
-    if (data_queue.size() != 0 && data_queue[0].due == cycle) begin
+    if (data_queue.size() != 0 && data_queue[0].due <= cycle) begin
       data_due_t due;
       due = data_queue.pop_front();
       seq = due.seq;
@@ -667,6 +697,30 @@ module lnd_evict_tb
       allocs++;
     end
 
+    // Allocation of a reserved entry for a whole line
+    if (out_alloc_valid) begin
+      check(entry_record[out_alloc_idx] < 0, "read-out allocation of a live entry");
+      check(!alloc_valid_s2 || out_alloc_idx != alloc_idx_s2,
+            "read-out and S2 allocations of one entry");
+      seq = record_count++;
+      records[seq].idx = out_alloc_idx;
+      records[seq].pool = pool_index(out_alloc_line);
+      records[seq].partial = 1'b0;
+      records[seq].data = random_line();
+      records[seq].strb = '1;
+      records[seq].has_data = 1'b0;
+      records[seq].data_cycle = 0;
+      records[seq].b_sent = 1'b0;
+      records[seq].retire_cycle = Cycles + DrainCycles + 1000;
+      records[seq].pinned = 1'b0;
+      entry_record[out_alloc_idx] = seq;
+      latest_record[records[seq].pool] = seq;
+      line_pending[records[seq].pool].push_back(seq);
+      data_queue.push_back('{seq: seq, due: cycle + DataDelay});
+      out_allocs++;
+    end
+    reserved = reserved + int'(reserve_s2) - int'(out_alloc_valid);
+
     // Fill request into the design
     if (ar_valid && ar_ready) begin
       ar_expect.push_back('{id: ar_id, line: ar_addr});
@@ -756,6 +810,7 @@ module lnd_evict_tb
     passed = 0;
     failed = 0;
     allocs = 0;
+    out_allocs = 0;
     writes_done = 0;
     copies_done = 0;
     fills_done = 0;
@@ -832,12 +887,14 @@ module lnd_evict_tb
       check(mem_image[index] === exp_image[index], "memory image differs from the model");
     end
     check(stall_writes >= MinStallWrites, "write-backs waited behind stalled fills");
-    check(allocs > 3000 && copies_done > 200 && fills_done > 500 && errors_seen > 20,
-          "too little traffic");
+    check(
+        allocs > 3000 && out_allocs > 500 && copies_done > 200 && fills_done > 500
+          && errors_seen > 20,
+        "too little traffic");
 
     $display(
-        "evict: %0d allocations, %0d write-backs (%0d while AR stalled), %0d copies, %0d fills, %0d errors",
-        allocs, writes_done, stall_writes, copies_done, fills_done, errors_seen);
+        "evict: %0d allocations, %0d of reserved entries, %0d write-backs (%0d while AR stalled), %0d copies, %0d fills, %0d errors",
+        allocs, out_allocs, writes_done, stall_writes, copies_done, fills_done, errors_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "evict: FAIL");

@@ -139,6 +139,7 @@ module lnd_maint_walk_tb
       .tag_walk_take_s0       (take),
       .tag_walk_rsp_valid     (rsp_valid),
       .tag_walk_rsp           (rsp),
+      .tag_walk_busy          (1'b0),
       .evict_walk_free_count  (free_count),
       .evict_walk_live        (live),
       .evict_walk_retire_valid(retire_valid),
@@ -404,8 +405,10 @@ module lnd_maint_walk_tb
         alloc_latency = $urandom_range(scen.latency_max, scen.latency_min);
         walk_writebacks++;
       end
-      rsp_queue.push_back('{rsp: '{set: record.slot.set, dirty_left: matching & ~written},
-                          again: record.slot.again, due: cycle + 1});
+      rsp_queue.push_back(
+          '{
+          rsp: '{set: record.slot.set, dirty_left: matching & ~written, found: matching != '0},
+          again: record.slot.again, due: cycle + 1});
     end
 
     // Other slots at S2: misses evicting dirty lines, writes, other allocations

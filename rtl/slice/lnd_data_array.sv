@@ -15,7 +15,16 @@ module lnd_data_array
     input  da_req_t tag_data_wr_s6,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic    data_tag_rsp_valid_s5,
-    output da_rsp_t data_tag_rsp_s5
+    output da_rsp_t data_tag_rsp_s5,
+    // read-out of a whole line in a bank that neither access uses
+    input  logic    tag_data_out_valid,
+    // A smaller slice leaves the top set bits unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  set_idx_t tag_data_out_set,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  way_idx_t tag_data_out_way,
+    output logic    data_tag_out_valid,
+    output da_rsp_t data_tag_out
 );
 
   localparam int NumBanks = 4;
@@ -67,11 +76,24 @@ module lnd_data_array
   logic                                                  rsp_valid_s5_q;
   da_rsp_t                                               rsp_s5_q;
 
+  bank_idx_t                                             out_bank;
+  row_t                                                  out_row;
+  logic                                                  out_valid_q;
+  bank_idx_t                                             out_bank_q;
+  code_t      [GranulesPerLine-1:0]                      out_code;
+  granule_t   [GranulesPerLine-1:0]                      out_data;
+  gran_mask_t                                            out_corrected;
+  gran_mask_t                                            out_uncorrectable;
+  logic                                                  out_rsp_valid_q;
+  da_rsp_t                                               out_rsp_q;
+
   // Bank and row of each access
   assign req_bank_s3 = tag_data_req_s3.set[BankBits-1:0];
   assign req_row_s3  = {tag_data_req_s3.set[SetBits-1:BankBits], tag_data_req_s3.way};
   assign wr_bank_s6  = tag_data_wr_s6.set[BankBits-1:0];
   assign wr_row_s6   = {tag_data_wr_s6.set[SetBits-1:BankBits], tag_data_wr_s6.way};
+  assign out_bank    = tag_data_out_set[BankBits-1:0];
+  assign out_row     = {tag_data_out_set[SetBits-1:BankBits], tag_data_out_way};
 
   // Encode both write sources
   for (genvar granule = 0; granule < GranulesPerLine; granule++) begin : g_encode
@@ -95,8 +117,8 @@ module lnd_data_array
     };
   end
 
-  // Steer each bank to its access. The S6 write wins, and the tag pipeline keeps
-  // the S3 access off its bank.
+  // Steer each bank to its access. The S6 write wins, then the S3 access. The
+  // tag pipeline keeps the S3 access and the read-out off the other accesses' banks.
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       bank_wr_hit[bank]  = tag_data_wr_valid_s6 && (wr_bank_s6 == bank_idx_t'(bank));
@@ -106,6 +128,12 @@ module lnd_data_array
         ram_we[bank]    = 1'b1;
         ram_row[bank]   = wr_row_s6;
         ram_wdata[bank] = wr_code_s6;
+      end else if (!bank_req_hit[bank] && tag_data_out_valid &&
+                   (out_bank == bank_idx_t'(bank))) begin
+        ram_en[bank]    = '1;
+        ram_we[bank]    = 1'b0;
+        ram_row[bank]   = out_row;
+        ram_wdata[bank] = req_code_s3;
       end else begin
         ram_en[bank]    = bank_req_hit[bank] ? tag_data_req_s3.gran_en : '0;
         ram_we[bank]    = tag_data_req_s3.write;
@@ -185,5 +213,51 @@ module lnd_data_array
 
   assign data_tag_rsp_valid_s5 = rsp_valid_s5_q;
   assign data_tag_rsp_s5 = rsp_s5_q;
+
+  // Check and correct the read-out with decoders of its own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= tag_data_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_data_out_valid) begin
+      out_bank_q <= out_bank;
+    end
+  end
+
+  assign out_code = ram_rdata_s4[out_bank_q];
+
+  for (genvar granule = 0; granule < GranulesPerLine; granule++) begin : g_out_decode
+    lnd_secded_dec u_dec (
+        .code_data    (out_code[granule][GranuleBits-1:0]),
+        .code_check   (out_code[granule][CodeBits-1:GranuleBits]),
+        .data         (out_data[granule]),
+        .corrected    (out_corrected[granule]),
+        .uncorrectable(out_uncorrectable[granule])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_rsp_valid_q <= 1'b0;
+    end else begin
+      out_rsp_valid_q <= out_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid_q) begin
+      out_rsp_q.data          <= line_data_t'(out_data);
+      out_rsp_q.corrected     <= out_corrected;
+      out_rsp_q.uncorrectable <= out_uncorrectable;
+    end
+  end
+
+  assign data_tag_out_valid = out_rsp_valid_q;
+  assign data_tag_out = out_rsp_q;
 
 endmodule

@@ -19,6 +19,11 @@ module lnd_evict
     input  logic                             tag_evict_alloc_valid_s2,
     input  evict_alloc_t                     tag_evict_alloc_s2,
     output logic         [EvictIdxWidth-1:0] evict_tag_alloc_idx_s2,
+    // entries reserved at S2 for read-outs, and their allocation
+    input  logic         [  EvictIdxWidth:0] tag_evict_reserve_s2,
+    input  logic                             tag_evict_out_alloc_valid,
+    input  line_addr_t                       tag_evict_out_alloc_line,
+    output logic         [EvictIdxWidth-1:0] evict_tag_out_alloc_idx,
     // line data at S6
     input  logic                             tag_evict_data_valid_s6,
     input  logic         [EvictIdxWidth-1:0] tag_evict_data_idx_s6,
@@ -149,6 +154,18 @@ module lnd_evict
     return index;
   endfunction
 
+  // Index of the highest set bit
+  function automatic evict_idx_t highest_index(evict_vec_t vec);
+    evict_idx_t index;
+    index = '0;
+    for (int entry = 0; entry < NumEvict; entry++) begin
+      if (vec[entry]) begin
+        index = evict_idx_t'(entry);
+      end
+    end
+    return index;
+  endfunction
+
   // Index of a one-hot vector
   function automatic evict_idx_t onehot_index(evict_vec_t vec);
     evict_idx_t index;
@@ -184,6 +201,10 @@ module lnd_evict
   evict_idx_t [   NumEvict-1:0] b_wait_idx_q;
   mshr_idx_t  [   NumEvict-1:0] copy_mshr_q;
   logic       [EvictIdxWidth:0] free_count_q;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [EvictIdxWidth:0] reserved_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Events
   evict_idx_t                   alloc_idx;
@@ -193,6 +214,14 @@ module lnd_evict
   logic                         alloc_order_wait;
   evict_idx_t                   alloc_order_idx;
   mem_id_t                      alloc_awid;
+  evict_idx_t                   out_idx;
+  evict_vec_t                   out_sel;
+  evict_vec_t                   out_same_line;
+  evict_vec_t                   out_prev;
+  logic                         out_order_wait;
+  evict_idx_t                   out_order_idx;
+  mem_id_t                      out_awid;
+  evict_vec_t                   new_sel;
   evict_vec_t                   data_sel;
   line_strb_t                   data_strb;
   evict_vec_t                   lookup_match;
@@ -270,6 +299,24 @@ module lnd_evict
   assign alloc_prev = alloc_same_line & youngest_q;
   assign alloc_order_wait = |(alloc_prev & ~aw_loaded_q);
   assign alloc_order_idx = onehot_index(alloc_prev);
+
+  // Allocate a reserved entry for a read-out from the top. Its reservation
+  // keeps a second entry free, so it never meets the S2 allocation.
+  assign out_idx = highest_index(~live_q);
+  assign out_sel = tag_evict_out_alloc_valid ? decode(out_idx) : '0;
+  assign out_awid = line_hash(tag_evict_out_alloc_line);
+  assign new_sel = alloc_sel | out_sel;
+
+  always_comb begin
+    for (int entry = 0; entry < NumEvict; entry++) begin
+      out_same_line[entry] = live_q[entry] &&
+          (line_key_q[entry] == tag_evict_out_alloc_line[LineAddrWidth-1:SliceIdxWidth]);
+    end
+  end
+
+  assign out_prev = out_same_line & youngest_q;
+  assign out_order_wait = |(out_prev & ~aw_loaded_q);
+  assign out_order_idx = onehot_index(out_prev);
 
   // Line data, every byte for a full entry
   assign data_sel = tag_evict_data_valid_s6 ? decode(tag_evict_data_idx_s6) : '0;
@@ -440,12 +487,16 @@ module lnd_evict
     end
   end
 
-  // Free entries
+  // Count free entries that are not reserved, and the reserved ones
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= (EvictIdxWidth + 1)'(NumEvict);
-    end else if (tag_evict_alloc_valid_s2 != retire_valid_q) begin
-      free_count_q <= tag_evict_alloc_valid_s2 ? free_count_q - 1'b1 : free_count_q + 1'b1;
+      reserved_q   <= '0;
+    end else begin
+      free_count_q <= free_count_q - tag_evict_reserve_s2 -
+          (EvictIdxWidth + 1)'(tag_evict_alloc_valid_s2) + (EvictIdxWidth + 1)'(retire_valid_q);
+      reserved_q <= reserved_q + tag_evict_reserve_s2 -
+          (EvictIdxWidth + 1)'(tag_evict_out_alloc_valid);
     end
   end
 
@@ -472,27 +523,30 @@ module lnd_evict
         pinned_q[entry]       <= 1'b0;
         copy_pending_q[entry] <= 1'b0;
       end else begin
-        if (alloc_sel[entry] || retire_sel[entry]) begin
-          live_q[entry] <= alloc_sel[entry];
+        if (new_sel[entry] || retire_sel[entry]) begin
+          live_q[entry] <= new_sel[entry];
         end
-        if (alloc_sel[entry]) begin
-          partial_q[entry] <= tag_evict_alloc_s2.partial;
+        if (new_sel[entry]) begin
+          partial_q[entry] <= alloc_sel[entry] && tag_evict_alloc_s2.partial;
         end
-        if (alloc_sel[entry] || (tag_evict_alloc_valid_s2 && alloc_prev[entry])) begin
-          youngest_q[entry] <= alloc_sel[entry];
+        if (new_sel[entry] || (tag_evict_alloc_valid_s2 && alloc_prev[entry]) ||
+            (tag_evict_out_alloc_valid && out_prev[entry])) begin
+          youngest_q[entry] <= new_sel[entry];
         end
-        if (alloc_sel[entry] || data_sel[entry]) begin
+        if (new_sel[entry] || data_sel[entry]) begin
           has_data_q[entry] <= data_sel[entry];
         end
-        if (alloc_sel[entry] || aw_load_sel[entry]) begin
+        if (new_sel[entry] || aw_load_sel[entry]) begin
           aw_loaded_q[entry] <= aw_load_sel[entry];
         end
         if (alloc_sel[entry]) begin
           order_wait_q[entry] <= alloc_order_wait;
+        end else if (out_sel[entry]) begin
+          order_wait_q[entry] <= out_order_wait;
         end else if (order_release) begin
           order_wait_q[entry] <= 1'b0;
         end
-        if (alloc_sel[entry] || aw_fire_sel[entry]) begin
+        if (new_sel[entry] || aw_fire_sel[entry]) begin
           aw_issued_q[entry] <= aw_fire_sel[entry];
         end
         if (aw_fire_sel[entry]) begin
@@ -500,12 +554,12 @@ module lnd_evict
         end else if (b_release) begin
           b_wait_q[entry] <= 1'b0;
         end
-        if (alloc_sel[entry]) begin
+        if (new_sel[entry]) begin
           b_succ_q[entry] <= 1'b0;
         end else if (aw_fire && b_prev[entry]) begin
           b_succ_q[entry] <= 1'b1;
         end
-        if (alloc_sel[entry] || b_target[entry]) begin
+        if (new_sel[entry] || b_target[entry]) begin
           b_done_q[entry] <= b_target[entry];
         end
         if (pin_sel[entry]) begin
@@ -526,6 +580,10 @@ module lnd_evict
         line_key_q[entry]  <= tag_evict_alloc_s2.line_addr[LineAddrWidth-1:SliceIdxWidth];
         awid_q[entry]      <= alloc_awid;
         order_idx_q[entry] <= alloc_order_idx;
+      end else if (out_sel[entry]) begin
+        line_key_q[entry]  <= tag_evict_out_alloc_line[LineAddrWidth-1:SliceIdxWidth];
+        awid_q[entry]      <= out_awid;
+        order_idx_q[entry] <= out_order_idx;
       end
       if (aw_fire_sel[entry]) begin
         b_wait_idx_q[entry] <= b_chain_idx;
@@ -554,7 +612,7 @@ module lnd_evict
       if (!rst_n) begin
         aw_ready_q[entry] <= 1'b0;
       end else begin
-        aw_ready_q[entry] <= ready_next && !alloc_sel[entry];
+        aw_ready_q[entry] <= ready_next && !new_sel[entry];
       end
     end
   end
@@ -620,6 +678,7 @@ module lnd_evict
   // Outputs
   assign evict_tag_free_count = free_count_q;
   assign evict_tag_alloc_idx_s2 = alloc_idx;
+  assign evict_tag_out_alloc_idx = out_idx;
   assign evict_tag_retire_valid = retire_valid_q;
   assign evict_tag_retire_idx = retire_idx_q;
   assign evict_live = live_q;

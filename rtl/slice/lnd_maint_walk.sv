@@ -20,6 +20,7 @@ module lnd_maint_walk
     input  logic                             tag_walk_take_s0,
     input  logic                             tag_walk_rsp_valid,
     input  walk_rsp_t                        tag_walk_rsp,
+    input  logic                             tag_walk_busy,
     // eviction buffer
     input  logic       [EvictCountWidth-1:0] evict_walk_free_count,
     input  logic       [       NumEvict-1:0] evict_walk_live,
@@ -33,6 +34,9 @@ module lnd_maint_walk
   localparam int MaxLater = 3;
   localparam int LaterWidth = $clog2(MaxLater + 1);
   localparam logic [LaterWidth-1:0] LaterLimit = LaterWidth'(MaxLater);
+  localparam logic [EvictCountWidth-1:0] FirstFree = EvictCountWidth'(4);
+  localparam int PaceWidth = 4;
+  localparam logic [PaceWidth-1:0] PaceWait = '1;
 
   typedef logic [NumEvict-1:0] evict_vec_t;
 
@@ -53,6 +57,10 @@ module lnd_maint_walk
   logic                           load_first;
   logic                           load_later;
   logic                           first_ok;
+  logic                           first_due;
+  logic                           first_room;
+  logic        [   PaceWidth-1:0] pace_q;
+  logic                           pacing_q;
   logic                           later_ok;
   set_idx_t                       first_set;
 
@@ -72,8 +80,10 @@ module lnd_maint_walk
   logic                           later_s2_q;
   logic        [  LaterWidth-1:0] later_count;
 
-  // Sets with dirty ways left
+  // Sets with dirty ways left. A queued set always found dirty lines.
+  /* verilator lint_off UNUSEDSIGNAL */
   walk_rsp_t                      queue_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           queue_empty;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -106,7 +116,9 @@ module lnd_maint_walk
   assign offer_free = !offer_valid_q || tag_walk_take_s0;
   assign later_ok = (state_q == WalkRun) && !queue_empty && (later_count < LaterLimit)
       && (evict_walk_free_count > EvictCountWidth'(later_count));
-  assign first_ok = (state_q == WalkRun) && !cursor_done_q && (reserved_q < ReserveLimit);
+  assign first_due = (state_q == WalkRun) && !cursor_done_q && (reserved_q < ReserveLimit);
+  assign first_room = evict_walk_free_count >= (EvictCountWidth'(later_count) + FirstFree);
+  assign first_ok = first_due && (!pacing_q || first_room || (pace_q == PaceWait));
   assign load_later = offer_free && later_ok;
   assign load_first = walk_start || (offer_free && !later_ok && first_ok);
   assign first_set = walk_start ? '0 : cursor_q;
@@ -123,6 +135,29 @@ module lnd_maint_walk
       end else if (load_first) begin
         offer_slot_q <= '{set: first_set, ways: '1, again: 1'b0};
       end
+    end
+  end
+
+  // Pace first visits while sets have dirty lines to write back. A slot writes back as
+  // many dirty lines as entries are free, so the walker then waits for a few to spend
+  // fewer slots, but never long, because the next set may have nothing to write back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pacing_q <= 1'b0;
+    end else if (walk_start) begin
+      pacing_q <= 1'b0;
+    end else if (rsp_in) begin
+      pacing_q <= tag_walk_rsp.found;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_q <= '0;
+    end else if (load_first || !first_due) begin
+      pace_q <= '0;
+    end else if (offer_free && !later_ok && (pace_q != PaceWait)) begin
+      pace_q <= pace_q + 1'b1;
     end
   end
 
@@ -175,7 +210,7 @@ module lnd_maint_walk
   );
 
   // Snapshot the live entries once every result is in
-  assign walk_end = (state_q == WalkRun) && cursor_done_q && (reserved_q == '0);
+  assign walk_end = (state_q == WalkRun) && cursor_done_q && (reserved_q == '0) && !tag_walk_busy;
   assign retire_vec = evict_walk_retire_valid ? (evict_vec_t'(1) << evict_walk_retire_idx) : '0;
   assign snapshot_left = snapshot_q & ~retire_vec;
 

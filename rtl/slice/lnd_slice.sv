@@ -130,6 +130,18 @@ module lnd_slice
   logic tag_walk_take_s0;
   logic tag_walk_rsp_valid;
   walk_rsp_t tag_walk_rsp;
+  logic tag_walk_busy;
+
+  // Read-out lane
+  logic [EvictCountWidth-1:0] tag_evict_reserve_s2;
+  logic tag_evict_out_alloc_valid;
+  line_addr_t tag_evict_out_alloc_line;
+  evict_idx_t evict_tag_out_alloc_idx;
+  logic tag_data_out_valid;
+  set_idx_t tag_data_out_set;
+  way_idx_t tag_data_out_way;
+  logic data_tag_out_valid;
+  da_rsp_t data_tag_out;
 
   // Prefill queue
   logic pf_queue_empty;
@@ -199,6 +211,7 @@ module lnd_slice
       .tag_walk_take_s0(tag_walk_take_s0),
       .tag_walk_rsp_valid(tag_walk_rsp_valid),
       .tag_walk_rsp(tag_walk_rsp),
+      .tag_walk_busy(tag_walk_busy),
       .pf_tag_valid(!pf_queue_empty),
       .pf_tag_req(pf_tag_req),
       .tag_pf_pop(tag_pf_pop),
@@ -246,6 +259,10 @@ module lnd_slice
       .tag_evict_alloc_valid_s2(tag_evict_alloc_valid_s2),
       .tag_evict_alloc_s2(tag_evict_alloc_s2),
       .evict_tag_alloc_idx_s2(evict_tag_alloc_idx_s2),
+      .tag_evict_reserve_s2(tag_evict_reserve_s2),
+      .tag_evict_out_alloc_valid(tag_evict_out_alloc_valid),
+      .tag_evict_out_alloc_line(tag_evict_out_alloc_line),
+      .evict_tag_out_alloc_idx(evict_tag_out_alloc_idx),
       .tag_evict_data_valid_s6(tag_evict_data_valid_s6),
       .tag_evict_data_idx_s6(tag_evict_data_idx_s6),
       .tag_evict_data_s6(tag_evict_data_s6),
@@ -257,7 +274,12 @@ module lnd_slice
       .tag_data_wr_valid_s6(tag_data_wr_valid_s6),
       .tag_data_wr_s6(tag_data_wr_s6),
       .data_tag_rsp_valid_s5(data_tag_rsp_valid_s5),
-      .data_tag_rsp_s5(data_tag_rsp_s5)
+      .data_tag_rsp_s5(data_tag_rsp_s5),
+      .tag_data_out_valid(tag_data_out_valid),
+      .tag_data_out_set(tag_data_out_set),
+      .tag_data_out_way(tag_data_out_way),
+      .data_tag_out_valid(data_tag_out_valid),
+      .data_tag_out(data_tag_out)
   );
 
   // MSHRs
@@ -322,6 +344,10 @@ module lnd_slice
       .tag_evict_alloc_valid_s2(tag_evict_alloc_valid_s2),
       .tag_evict_alloc_s2(tag_evict_alloc_s2),
       .evict_tag_alloc_idx_s2(evict_tag_alloc_idx_s2),
+      .tag_evict_reserve_s2(tag_evict_reserve_s2),
+      .tag_evict_out_alloc_valid(tag_evict_out_alloc_valid),
+      .tag_evict_out_alloc_line(tag_evict_out_alloc_line),
+      .evict_tag_out_alloc_idx(evict_tag_out_alloc_idx),
       .tag_evict_data_valid_s6(tag_evict_data_valid_s6),
       .tag_evict_data_idx_s6(tag_evict_data_idx_s6),
       .tag_evict_data_s6(tag_evict_data_s6),
@@ -398,6 +424,7 @@ module lnd_slice
       .tag_walk_take_s0       (tag_walk_take_s0),
       .tag_walk_rsp_valid     (tag_walk_rsp_valid),
       .tag_walk_rsp           (tag_walk_rsp),
+      .tag_walk_busy          (tag_walk_busy),
       .evict_walk_free_count  (evict_tag_free_count),
       .evict_walk_live        (evict_live),
       .evict_walk_retire_valid(evict_tag_retire_valid),
@@ -444,7 +471,12 @@ module lnd_slice
       .tag_data_wr_valid_s6(tag_data_wr_valid_s6),
       .tag_data_wr_s6(tag_data_wr_s6),
       .data_tag_rsp_valid_s5(data_tag_rsp_valid_s5),
-      .data_tag_rsp_s5(data_tag_rsp_s5)
+      .data_tag_rsp_s5(data_tag_rsp_s5),
+      .tag_data_out_valid(tag_data_out_valid),
+      .tag_data_out_set(tag_data_out_set),
+      .tag_data_out_way(tag_data_out_way),
+      .data_tag_out_valid(data_tag_out_valid),
+      .data_tag_out(data_tag_out)
   );
 
 endmodule

@@ -13,6 +13,7 @@ package lnd_slice_pkg;
   localparam int BankBits = $clog2(NumBanks);
   localparam int GranuleBytes = 8;
   localparam int HalfBytes = LineBytes / BeatsPerLine;
+  localparam int ReadoutSets = 2;
   localparam int GranulesPerHalf = GranulesPerLine / BeatsPerLine;
 
   // Slot sources in priority order, the port queues last
@@ -59,9 +60,11 @@ package lnd_slice_pkg;
 
   // Walk slot result, registered one cycle after S2
   //   dirty_left: matching dirty ways the slot did not write back
+  //   found: the slot found matching dirty ways, written back or not
   typedef struct packed {
     set_idx_t  set;
     way_mask_t dirty_left;
+    logic      found;
   } walk_rsp_t;
 
   // MSHR target: a read to replay, a write to acknowledge, or the prefill

@@ -40,7 +40,17 @@ module lnd_tag_pipe_data
     output logic                      tag_ctrl_ecc_corr_valid,
     // partial writes in S3, S4 and S5
     output logic       [         2:0] data_pipe_rmw_valid,
-    output set_idx_t   [         2:0] data_pipe_rmw_set
+    output set_idx_t   [         2:0] data_pipe_rmw_set,
+    // line transfer and error reports of the pipeline, and those of the read-out lane
+    output logic                      data_pipe_evict_s3,
+    output logic                      data_pipe_ecc_err,
+    output logic                      data_pipe_ecc_corr,
+    input  logic                      out_data_valid,
+    input  evict_idx_t                out_data_idx,
+    input  line_data_t                out_data,
+    input  logic                      out_ecc_err_valid,
+    input  line_addr_t                out_ecc_err_line,
+    input  logic                      out_ecc_corr_valid
 );
 
   localparam int HalfBits = DataWidth;
@@ -286,15 +296,22 @@ module lnd_tag_pipe_data
   assign data_mshr_ack_take = mshr_data_ack_valid &&
       !(wack_valid_s6_q && (wack_port_s6_q == mshr_data_ack.port));
 
-  // Report data errors
-  assign tag_ctrl_ecc_err_valid = ecc_err_valid_s6_q;
-  assign tag_ctrl_ecc_err = ecc_err_s6_q;
-  assign tag_ctrl_ecc_corr_valid = ecc_corr_valid_s6_q;
+  // Report data errors, those of the read-out lane when the pipeline has none
+  assign data_pipe_ecc_err = ecc_err_valid_s6_q;
+  assign data_pipe_ecc_corr = ecc_corr_valid_s6_q;
+  assign tag_ctrl_ecc_err_valid = ecc_err_valid_s6_q || out_ecc_err_valid;
+  assign tag_ctrl_ecc_err = ecc_err_valid_s6_q ? ecc_err_s6_q : '{
+          line_addr: out_ecc_err_line,
+          kind: EccKindWriteBack
+      };
+  assign tag_ctrl_ecc_corr_valid = ecc_corr_valid_s6_q || out_ecc_corr_valid;
 
-  // Pass the line to the eviction buffer
-  assign tag_evict_data_valid_s6 = evict_valid_s6_q;
-  assign tag_evict_data_idx_s6 = evict_idx_s6_q;
-  assign tag_evict_data_s6 = evict_data_s6_q;
-  assign tag_evict_strb_s6 = evict_strb_s6_q;
+  // Pass the line to the eviction buffer. The read-out lane uses the port only in
+  // cycles that the pipeline leaves free.
+  assign data_pipe_evict_s3 = valid_s3_q && op_s3_q.evict;
+  assign tag_evict_data_valid_s6 = evict_valid_s6_q || out_data_valid;
+  assign tag_evict_data_idx_s6 = evict_valid_s6_q ? evict_idx_s6_q : out_data_idx;
+  assign tag_evict_data_s6 = evict_valid_s6_q ? evict_data_s6_q : out_data;
+  assign tag_evict_strb_s6 = evict_valid_s6_q ? evict_strb_s6_q : '1;
 
 endmodule

@@ -59,6 +59,7 @@ module lnd_tag_pipe_decide
     input logic holder_valid,
     input port_idx_t holder_port,
     input logic walk_claim,
+    input logic walk_room,
     input logic [MshrCountWidth-1:0] mshr_tag_free_count,
     input mshr_idx_t mshr_tag_free_idx,
     input logic mshr_dirty_s2,
@@ -87,6 +88,8 @@ module lnd_tag_pipe_decide
     output logic tag_evict_alloc_valid_s2,
     // walk result, prefill outcome and counter events
     output way_mask_t walk_left_s2,
+    output way_mask_t walk_out_ways_s2,
+    output logic [EvictCountWidth-1:0] walk_reserve_s2,
     output logic pf_done_s2,
     output logic pf_err_s2,
     output logic hit_served_s2,
@@ -137,6 +140,17 @@ module lnd_tag_pipe_decide
   logic       merge_ok_s2;
   logic       miss_ok_s2;
   logic       walk_write_back_s2;
+  way_mask_t  walk_take_s2;
+
+  // Count the set bits of a way mask
+  function automatic logic [EvictCountWidth-1:0] ways_count(way_mask_t ways);
+    logic [EvictCountWidth-1:0] count;
+    count = '0;
+    for (int way = 0; way < NumWays; way++) begin
+      count = count + EvictCountWidth'(ways[way]);
+    end
+    return count;
+  endfunction
 
   // Sort the slot into its case at S1 from its kind and lookups, so that S2
   // starts from registers. Only a port slot can be squashed at S1.
@@ -241,6 +255,23 @@ module lnd_tag_pipe_decide
   // A walk writes back its lowest dirty line when it can have an entry
   assign walk_write_back_s2 = is_walk_s2 && (walk_clean || walk_invalidate) &&
       (walk_dirty_s2 != '0) && walk_evict_avail_s2;
+
+  // Take as many dirty lines as entries may be had, the lowest first. Every line but the
+  // lowest reserves its entry and goes to the read-out lane, if the lane has room.
+  always_comb begin
+    logic [EvictCountWidth-1:0] limit;
+    limit = evict_tag_free_count - EvictCountWidth'(holder_valid && !walk_claim);
+    if (!walk_room) begin
+      limit = EvictCountWidth'(1'b1);
+    end
+    for (int way = 0; way < NumWays; way++) begin
+      walk_take_s2[way] = walk_write_back_s2 && walk_dirty_s2[way] &&
+          (ways_count(walk_dirty_s2 & way_mask_t'((1 << way) - 1)) < limit);
+    end
+  end
+
+  assign walk_out_ways_s2 = walk_take_s2 & ~walk_pick_s2;
+  assign walk_reserve_s2 = ways_count(walk_out_ways_s2);
 
   // Accept the slot, and send the valids of the MSHR update and the eviction
   // entry, as sums over the cases
@@ -363,7 +394,7 @@ module lnd_tag_pipe_decide
       // the lowest dirty line if an eviction entry can be had
       if (walk_clean || walk_invalidate) begin
         walk_clean_ways = slot_s2.again ? '0 : (walk_match_s2 & ~walk_dirty_s2);
-        walk_left_s2 = walk_dirty_s2 & ~(walk_write_back_s2 ? walk_pick_s2 : '0);
+        walk_left_s2 = walk_dirty_s2 & ~walk_take_s2;
       end
       if (walk_invalidate) begin
         state_new_s2.valid = state_s2.valid & ~walk_clean_ways;
@@ -372,10 +403,10 @@ module lnd_tag_pipe_decide
       end
       if (walk_write_back_s2) begin
         state_we_s2 = 1'b1;
-        state_new_s2.dirty[walk_way_s2] = 1'b0;
+        state_new_s2.dirty = state_s2.dirty & ~walk_take_s2;
         if (walk_invalidate) begin
-          state_new_s2.valid[walk_way_s2] = 1'b0;
-          count_dec_s2[walk_way_s2] = 1'b1;
+          state_new_s2.valid = state_s2.valid & ~(walk_clean_ways | walk_take_s2);
+          count_dec_s2 = walk_clean_ways | walk_take_s2;
         end
         data_op_s2.da_valid = 1'b1;
         data_op_s2.way = walk_way_s2;

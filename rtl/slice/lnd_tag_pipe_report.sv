@@ -10,6 +10,7 @@ module lnd_tag_pipe_report
     input  logic                    pipe_report_walk_s2,
     input  set_idx_t                pipe_report_set_s2,
     input  way_mask_t               pipe_report_walk_left_s2,
+    input  logic                    pipe_report_walk_found_s2,
     input  logic                    pipe_report_pf_done_s2,
     input  logic                    pipe_report_pf_err_s2,
     input  logic                    pipe_report_hit_s2,
@@ -51,6 +52,7 @@ module lnd_tag_pipe_report
     if (pipe_report_walk_s2) begin
       tag_walk_rsp.set        <= pipe_report_set_s2;
       tag_walk_rsp.dirty_left <= pipe_report_walk_left_s2;
+      tag_walk_rsp.found      <= pipe_report_walk_found_s2;
     end
     if (pipe_report_pf_done_s2) begin
       tag_pf_done_err <= pipe_report_pf_err_s2;
