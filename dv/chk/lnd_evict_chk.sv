@@ -101,6 +101,7 @@ module lnd_evict_chk
   line_addr_t                 entry_line_q     [NumEvict];
   logic        [NumEvict-1:0] entry_live_q;
   logic        [NumEvict-1:0] entry_aw_done_q;
+  logic        [NumEvict-1:0] entry_data_in_q;
   logic                       older_aw_pending;
   line_addr_t                 aw_line;
   line_data_t                 entry_data_q     [NumEvict];
@@ -129,6 +130,7 @@ module lnd_evict_chk
       alloc_seq_q     <= 0;
       entry_live_q    <= '0;
       entry_aw_done_q <= '0;
+      entry_data_in_q <= '0;
       w_beat_q        <= 1'b0;
     end else begin
       if (w_fire) begin
@@ -140,15 +142,20 @@ module lnd_evict_chk
       if (aw_fire) begin
         entry_aw_done_q[aw_entry_q] <= 1'b1;
       end
+      if (tag_evict_data_valid_s6) begin
+        entry_data_in_q[tag_evict_data_idx_s6] <= 1'b1;
+      end
       if (tag_evict_alloc_valid_s2) begin
         entry_live_q[evict_tag_alloc_idx_s2] <= 1'b1;
         entry_aw_done_q[evict_tag_alloc_idx_s2] <= 1'b0;
+        entry_data_in_q[evict_tag_alloc_idx_s2] <= 1'b0;
         entry_seq_q[evict_tag_alloc_idx_s2] <= alloc_seq_q;
         entry_line_q[evict_tag_alloc_idx_s2] <= tag_evict_alloc_s2.line_addr;
       end
       if (tag_evict_out_alloc_valid) begin
         entry_live_q[evict_tag_out_alloc_idx] <= 1'b1;
         entry_aw_done_q[evict_tag_out_alloc_idx] <= 1'b0;
+        entry_data_in_q[evict_tag_out_alloc_idx] <= 1'b0;
         entry_seq_q[evict_tag_out_alloc_idx] <= alloc_seq_q;
         entry_line_q[evict_tag_out_alloc_idx] <= tag_evict_out_alloc_line;
       end
@@ -274,8 +281,8 @@ module lnd_evict_chk
   ) == slice_idx_t'(SliceIndex))
   else $error("lnd_evict: read-out allocation for another slice's line");
 
-  // An entry sends AW only once its line data is in
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> has_data_q[aw_entry_q])
+  // An entry sends AW only once its line data is in, by the checker's own record
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> entry_data_in_q[aw_entry_q])
   else $error("lnd_evict: AW of an entry whose line data is not in");
   assert property (@(posedge clk) disable iff (!rst_n) evict_live == entry_live_q)
   else $error("lnd_evict: live entries differ from allocations less retirements");

@@ -27,6 +27,7 @@ module lnd_data_array_tb
   logic                       rsp_valid_s5;
   da_rsp_t                    rsp_s5;
   logic                       out_valid;
+  logic     [   NumBanks-1:0] out_offer;
   set_idx_t                   out_set;
   way_idx_t                   out_way;
   logic                       out_rsp_valid;
@@ -86,6 +87,7 @@ module lnd_data_array_tb
       .tag_data_wr_s6       (wr_s6),
       .data_tag_rsp_valid_s5(rsp_valid_s5),
       .data_tag_rsp_s5      (rsp_s5),
+      .tag_data_out_offer   (out_offer),
       .tag_data_out_valid   (out_valid),
       .tag_data_out_set     (out_set),
       .tag_data_out_way     (out_way),
@@ -226,6 +228,7 @@ module lnd_data_array_tb
   task automatic drive_readout(int busy_bank);
     int line;
     out_valid = 1'b0;
+    out_offer = '0;
     out_set   = '0;
     out_way   = '0;
     if (pool.size() == 0 || $urandom_range(2) != 0) begin
@@ -244,9 +247,15 @@ module lnd_data_array_tb
         return;
       end
     end
-    out_valid = 1'b1;
+    // Sometimes only offer the line, as the lane does while it waits for the
+    // eviction buffer, and expect nothing back
+    out_offer = NumBanks'(1) << line_bank(line);
     out_set   = line_set(line);
     out_way   = line_way(line);
+    if ($urandom_range(3) == 0) begin
+      return;
+    end
+    out_valid = 1'b1;
     out_queue.push_back(expect_read(line, '1, cycle + 2));
     readouts++;
   endtask
@@ -319,6 +328,7 @@ module lnd_data_array_tb
       drive_readout(busy_bank);
     end else begin
       out_valid = 1'b0;
+      out_offer = '0;
     end
   endtask
 
@@ -440,6 +450,7 @@ module lnd_data_array_tb
     req_s3 = '0;
     wr_s6 = '0;
     out_valid = 1'b0;
+    out_offer = '0;
     out_set = '0;
     out_way = '0;
     repeat (3) @(posedge clk);
@@ -457,6 +468,7 @@ module lnd_data_array_tb
         req_valid_s3 = 1'b0;
         wr_valid_s6 = 1'b0;
         out_valid = 1'b0;
+        out_offer = '0;
         #1;
         if (rsp_valid_s5 || out_rsp_valid) begin
           failed++;

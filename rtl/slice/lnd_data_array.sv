@@ -16,7 +16,9 @@ module lnd_data_array
     /* verilator lint_on UNUSEDSIGNAL */
     output logic    data_tag_rsp_valid_s5,
     output da_rsp_t data_tag_rsp_s5,
-    // read-out of a whole line in a bank that neither access uses
+    // read-out of a whole line in a bank that neither access uses, steered from the
+    // offer alone and taken when valid
+    input  logic    [3:0] tag_data_out_offer,
     input  logic    tag_data_out_valid,
     // A smaller slice leaves the top set bits unused
     /* verilator lint_off UNUSEDSIGNAL */
@@ -117,8 +119,11 @@ module lnd_data_array
     };
   end
 
-  // Steer each bank to its access. The S6 write wins, then the S3 access. The
-  // tag pipeline keeps the S3 access and the read-out off the other accesses' banks.
+  // Steer each bank to its access. The S6 write wins, then the S3 access, then the
+  // offered read-out. The offer comes from registers and reads a bank that is
+  // otherwise idle even when the lane does not take the line, so that the lane's
+  // decision stays off the RAM inputs. The row falls to the read-out without a
+  // select of its own, and only the enables look at the offer.
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       bank_wr_hit[bank]  = tag_data_wr_valid_s6 && (wr_bank_s6 == bank_idx_t'(bank));
@@ -128,16 +133,11 @@ module lnd_data_array
         ram_we[bank]    = 1'b1;
         ram_row[bank]   = wr_row_s6;
         ram_wdata[bank] = wr_code_s6;
-      end else if (!bank_req_hit[bank] && tag_data_out_valid &&
-                   (out_bank == bank_idx_t'(bank))) begin
-        ram_en[bank]    = '1;
-        ram_we[bank]    = 1'b0;
-        ram_row[bank]   = out_row;
-        ram_wdata[bank] = req_code_s3;
       end else begin
-        ram_en[bank]    = bank_req_hit[bank] ? tag_data_req_s3.gran_en : '0;
-        ram_we[bank]    = tag_data_req_s3.write;
-        ram_row[bank]   = req_row_s3;
+        ram_en[bank]    = bank_req_hit[bank] ? tag_data_req_s3.gran_en :
+            {GranulesPerLine{tag_data_out_offer[bank]}};
+        ram_we[bank] = bank_req_hit[bank] && tag_data_req_s3.write;
+        ram_row[bank] = bank_req_hit[bank] ? req_row_s3 : out_row;
         ram_wdata[bank] = req_code_s3;
       end
     end

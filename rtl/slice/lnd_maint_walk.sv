@@ -117,7 +117,8 @@ module lnd_maint_walk
   assign later_ok = (state_q == WalkRun) && !queue_empty && (later_count < LaterLimit)
       && (evict_walk_free_count > EvictCountWidth'(later_count));
   assign first_due = (state_q == WalkRun) && !cursor_done_q && (reserved_q < ReserveLimit);
-  assign first_room = evict_walk_free_count >= (EvictCountWidth'(later_count) + FirstFree);
+  assign first_room = !tag_walk_busy &&
+      (evict_walk_free_count >= (EvictCountWidth'(later_count) + FirstFree));
   assign first_ok = first_due && (!pacing_q || first_room || (pace_q == PaceWait));
   assign load_later = offer_free && later_ok;
   assign load_first = walk_start || (offer_free && !later_ok && first_ok);
@@ -139,7 +140,8 @@ module lnd_maint_walk
   end
 
   // Pace first visits while sets have dirty lines to write back. A slot writes back as
-  // many dirty lines as entries are free, so the walker then waits for a few to spend
+  // many dirty lines as entries are free and hands the further ones to the read-out
+  // lane, so the walker then waits for a few free entries and an empty lane to spend
   // fewer slots, but never long, because the next set may have nothing to write back.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

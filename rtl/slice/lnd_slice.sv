@@ -137,6 +137,7 @@ module lnd_slice
   logic tag_evict_out_alloc_valid;
   line_addr_t tag_evict_out_alloc_line;
   evict_idx_t evict_tag_out_alloc_idx;
+  logic [NumBanks-1:0] tag_data_out_offer;
   logic tag_data_out_valid;
   set_idx_t tag_data_out_set;
   way_idx_t tag_data_out_way;
@@ -275,6 +276,7 @@ module lnd_slice
       .tag_data_wr_s6(tag_data_wr_s6),
       .data_tag_rsp_valid_s5(data_tag_rsp_valid_s5),
       .data_tag_rsp_s5(data_tag_rsp_s5),
+      .tag_data_out_offer(tag_data_out_offer),
       .tag_data_out_valid(tag_data_out_valid),
       .tag_data_out_set(tag_data_out_set),
       .tag_data_out_way(tag_data_out_way),
@@ -472,6 +474,7 @@ module lnd_slice
       .tag_data_wr_s6(tag_data_wr_s6),
       .data_tag_rsp_valid_s5(data_tag_rsp_valid_s5),
       .data_tag_rsp_s5(data_tag_rsp_s5),
+      .tag_data_out_offer(tag_data_out_offer),
       .tag_data_out_valid(tag_data_out_valid),
       .tag_data_out_set(tag_data_out_set),
       .tag_data_out_way(tag_data_out_way),

@@ -13,7 +13,6 @@ package lnd_slice_pkg;
   localparam int BankBits = $clog2(NumBanks);
   localparam int GranuleBytes = 8;
   localparam int HalfBytes = LineBytes / BeatsPerLine;
-  localparam int ReadoutSets = 2;
   localparam int GranulesPerHalf = GranulesPerLine / BeatsPerLine;
 
   // Slot sources in priority order, the port queues last

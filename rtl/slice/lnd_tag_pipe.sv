@@ -100,6 +100,7 @@ module lnd_tag_pipe
     output da_req_t                             tag_data_wr_s6,
     input  logic                                data_tag_rsp_valid_s5,
     input  da_rsp_t                             data_tag_rsp_s5,
+    output logic          [       NumBanks-1:0] tag_data_out_offer,
     output logic                                tag_data_out_valid,
     output set_idx_t                            tag_data_out_set,
     output way_idx_t                            tag_data_out_way,
@@ -141,184 +142,182 @@ module lnd_tag_pipe
   endfunction
 
   // State clear after reset
-  logic                           clear_busy_q;
-  logic                           clear_done_q;
-  ram_addr_t                      clear_set_q;
+  logic                          clear_busy_q;
+  logic                          clear_done_q;
+  ram_addr_t                     clear_set_q;
 
   // S0
-  logic         [ NumSources-1:0] src_rsp_s0;
-  port_idx_t    [ NumSources-1:0] src_port_s0;
-  halves_t      [ NumSources-1:0] src_halves_s0;
-  logic         [ NumSources-1:0] gnt_s0;
-  logic                           issue_s0;
-  logic                           squash_s0;
-  slot_t                          slot_s0;
-  slot_data_t                     slot_data_s0;
-  ram_addr_t                      set_s0;
-  logic         [   NumPorts-1:0] blocked_q;
-  logic         [   NumPorts-1:0] pool_ready;
-  logic                           wake_s2;
+  logic         [NumSources-1:0] src_rsp_s0;
+  port_idx_t    [NumSources-1:0] src_port_s0;
+  halves_t      [NumSources-1:0] src_halves_s0;
+  logic         [NumSources-1:0] gnt_s0;
+  logic                          issue_s0;
+  logic                          squash_s0;
+  slot_t                         slot_s0;
+  slot_data_t                    slot_data_s0;
+  ram_addr_t                     set_s0;
+  logic         [  NumPorts-1:0] blocked_q;
+  logic         [  NumPorts-1:0] pool_ready;
+  logic                          wake_s2;
 
   // Prefill slot in flight, and its hold after a reject
-  logic                           pf_busy_q;
-  logic                           pf_blocked_q;
-  logic                           pf_pool_ready;
+  logic                          pf_busy_q;
+  logic                          pf_blocked_q;
+  logic                          pf_pool_ready;
 
   // RAMs
-  logic         [    NumWays-1:0] tag_ram_en;
-  logic         [    NumWays-1:0] tag_ram_we;
-  tag_entry_t                     tag_ram_wdata;
-  tag_entry_t   [    NumWays-1:0] tag_ram_rdata_s1;
-  logic                           state_ram_wr_en;
-  ram_addr_t                      state_ram_wr_addr;
-  set_state_t                     state_ram_wr_data;
-  set_state_t                     state_ram_rdata_s1;
+  logic         [   NumWays-1:0] tag_ram_en;
+  logic         [   NumWays-1:0] tag_ram_we;
+  tag_entry_t                    tag_ram_wdata;
+  tag_entry_t   [   NumWays-1:0] tag_ram_rdata_s1;
+  logic                          state_ram_wr_en;
+  ram_addr_t                     state_ram_wr_addr;
+  set_state_t                    state_ram_wr_data;
+  set_state_t                    state_ram_rdata_s1;
 
   // Set part of a walked line against the range of the command
-  logic                           walk_low_ge_s0;
-  logic                           walk_low_le_s0;
-  logic                           walk_low_ge_s1_q;
-  logic                           walk_low_le_s1_q;
+  logic                          walk_low_ge_s0;
+  logic                          walk_low_le_s0;
+  logic                          walk_low_ge_s1_q;
+  logic                          walk_low_le_s1_q;
 
   // S1
-  logic                           valid_s1_q;
-  slot_t                          slot_s1_q;
-  set_idx_t                       issue_set_s1_q;
-  set_idx_t                       issue_set_s2_q;
-  slot_data_t                     slot_data_s1_q;
+  logic                          valid_s1_q;
+  slot_t                         slot_s1_q;
+  set_idx_t                      issue_set_s1_q;
+  set_idx_t                      issue_set_s2_q;
+  slot_data_t                    slot_data_s1_q;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  set_idx_t                       set_s1;
+  set_idx_t                      set_s1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           squash_s1;
-  set_state_t                     state_s1;
-  way_mask_t                      hit_s1;
-  way_idx_t                       hit_way_s1;
-  mshr_match_t                    mshr_match_s1;
-  evict_match_t                   evict_match_s1;
-  logic                           victim_found_s1;
-  way_idx_t                       victim_way_s1;
-  logic                           victim_dirty_s1;
-  rrpv_vec_t                      victim_rrpv_s1;
-  logic                           fwd_use_s1;
-  logic                           rsp_s1;
-  logic                           allocating_s1;
-  logic                           buffered_s1;
-  logic                           own_line_s1;
-  way_mask_t                      walk_match_s1;
-  way_mask_t                      walk_dirty_s1;
-  way_mask_t                      walk_pick_s1;
-  way_idx_t                       walk_way_s1;
-  way_mask_t                      evict_sel_s1;
-  tag_t         [    NumWays-1:0] tags_s1;
-  part_id_t     [    NumWays-1:0] owners_s1;
+  logic                          squash_s1;
+  set_state_t                    state_s1;
+  way_mask_t                     hit_s1;
+  way_idx_t                      hit_way_s1;
+  mshr_match_t                   mshr_match_s1;
+  evict_match_t                  evict_match_s1;
+  logic                          victim_found_s1;
+  way_idx_t                      victim_way_s1;
+  logic                          victim_dirty_s1;
+  rrpv_vec_t                     victim_rrpv_s1;
+  logic                          fwd_use_s1;
+  logic                          rsp_s1;
+  logic                          allocating_s1;
+  logic                          buffered_s1;
+  logic                          own_line_s1;
+  way_mask_t                     walk_match_s1;
+  way_mask_t                     walk_dirty_s1;
+  way_mask_t                     walk_pick_s1;
+  way_idx_t                      walk_way_s1;
+  way_mask_t                     evict_sel_s1;
+  tag_t         [   NumWays-1:0] tags_s1;
+  part_id_t     [   NumWays-1:0] owners_s1;
 
   // State forward from the previous S2 write, and whether the slot now in S1
   // took its set
-  logic                           fwd_valid_q;
-  logic                           fwd_hit_q;
-  logic                           fwd_hit_s0;
-  set_state_t                     fwd_state_q;
+  logic                          fwd_valid_q;
+  logic                          fwd_hit_q;
+  logic                          fwd_hit_s0;
+  set_state_t                    fwd_state_q;
 
   // S2
-  logic                           valid_s2_q;
-  logic                           is_port_s2_q;
-  logic                           is_replay_s2_q;
-  logic                           is_install_s2_q;
-  logic                           is_walk_s2_q;
-  logic                           is_prefill_s2_q;
-  logic                           allocating_s2_q;
-  logic                           full_line_s2_q;
-  logic                           own_line_s2_q;
-  slot_t                          slot_s2_q;
-  slot_data_t                     slot_data_s2_q;
-  logic                           mshr_dirty_s2_q;
-  mshr_target_t                   mshr_head_s2_q;
-  logic                           mshr_last_s2_q;
-  set_state_t                     state_s2_q;
+  logic                          valid_s2_q;
+  logic                          is_port_s2_q;
+  logic                          is_replay_s2_q;
+  logic                          is_install_s2_q;
+  logic                          is_walk_s2_q;
+  logic                          is_prefill_s2_q;
+  logic                          allocating_s2_q;
+  logic                          full_line_s2_q;
+  logic                          own_line_s2_q;
+  slot_t                         slot_s2_q;
+  slot_data_t                    slot_data_s2_q;
+  logic                          mshr_dirty_s2_q;
+  mshr_target_t                  mshr_head_s2_q;
+  logic                          mshr_last_s2_q;
+  set_state_t                    state_s2_q;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           hit_s2_q;
-  logic                           victim_dirty_s2_q;
+  logic                          hit_s2_q;
+  logic                          victim_dirty_s2_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  way_idx_t                       hit_way_s2_q;
-  mshr_match_t                    mshr_match_s2_q;
-  mshr_match_t                    mshr_match_s2;
-  evict_match_t                   evict_match_s2_q;
-  way_idx_t                       victim_way_s2_q;
-  rrpv_vec_t                      victim_rrpv_s2_q;
-  tag_t         [    NumWays-1:0] tags_s2_q;
-  part_id_t     [    NumWays-1:0] owners_s2_q;
-  way_mask_t                      walk_match_s2_q;
-  way_mask_t                      walk_dirty_s2_q;
-  way_mask_t                      walk_pick_s2_q;
-  logic                           walk_hold_s2_q;
-  way_idx_t                       walk_way_s2_q;
-  way_mask_t                      evict_sel_s2_q;
-  tag_t                           evict_tag_s2;
-  line_addr_t                     evict_line_s2;
-  set_idx_t                       set_s2;
-  logic                           is_port_s2;
-  logic                           is_replay_s2;
-  logic                           is_install_s2;
-  logic                           is_walk_s2;
-  logic                           is_prefill_s2;
-  logic                           read_s2;
-  logic                           write_s2;
-  logic                           rsp_s2;
-  logic                           accept_s2;
-  logic                           reject_s2;
-  logic                           pool_reject_s2;
-  logic                           mshr_short_s2;
-  logic                           evict_short_s2;
-  logic                           responds_s2;
-  logic                           state_we_s2;
-  set_state_t                     state_new_s2;
-  data_op_t                       data_op_s2;
-  logic                           pop_s2;
-  logic                           installed_s2;
-  way_mask_t                      walk_left_s2;
-  logic                           pf_done_s2;
-  logic                           pf_err_s2;
-  logic                           hit_served_s2;
-  logic                           count_inc_s2;
-  way_mask_t                      count_dec_s2;
+  way_idx_t                      hit_way_s2_q;
+  mshr_match_t                   mshr_match_s2_q;
+  mshr_match_t                   mshr_match_s2;
+  evict_match_t                  evict_match_s2_q;
+  way_idx_t                      victim_way_s2_q;
+  rrpv_vec_t                     victim_rrpv_s2_q;
+  tag_t         [   NumWays-1:0] tags_s2_q;
+  part_id_t     [   NumWays-1:0] owners_s2_q;
+  way_mask_t                     walk_match_s2_q;
+  way_mask_t                     walk_dirty_s2_q;
+  way_mask_t                     walk_pick_s2_q;
+  logic                          walk_hold_s2_q;
+  way_idx_t                      walk_way_s2_q;
+  way_mask_t                     evict_sel_s2_q;
+  tag_t                          evict_tag_s2;
+  line_addr_t                    evict_line_s2;
+  set_idx_t                      set_s2;
+  logic                          is_port_s2;
+  logic                          is_replay_s2;
+  logic                          is_install_s2;
+  logic                          is_walk_s2;
+  logic                          is_prefill_s2;
+  logic                          read_s2;
+  logic                          write_s2;
+  logic                          rsp_s2;
+  logic                          accept_s2;
+  logic                          reject_s2;
+  logic                          pool_reject_s2;
+  logic                          mshr_short_s2;
+  logic                          evict_short_s2;
+  logic                          responds_s2;
+  logic                          state_we_s2;
+  set_state_t                    state_new_s2;
+  data_op_t                      data_op_s2;
+  logic                          pop_s2;
+  logic                          installed_s2;
+  way_mask_t                     walk_left_s2;
+  logic                          pf_done_s2;
+  logic                          pf_err_s2;
+  logic                          hit_served_s2;
+  logic                          count_inc_s2;
+  way_mask_t                     count_dec_s2;
 
   // Walk claim on the next free eviction entry
-  logic                           walk_claim_q;
+  logic                          walk_claim_q;
 
   // Read-out lane
-  way_mask_t                      walk_out_ways_s2;
-  logic                           walk_out_push_s2;
-  logic                           out_room;
-  logic         [ReadoutSets-1:0] out_hold_valid;
-  set_idx_t     [ReadoutSets-1:0] out_hold_set;
-  logic                           out_hold_bank_valid;
-  bank_idx_t                      out_hold_bank;
-  logic                           out_hold_all;
-  logic                           out_data_valid;
-  evict_idx_t                     out_data_idx;
-  line_data_t                     out_data;
-  logic                           out_ecc_err_valid;
-  line_addr_t                     out_ecc_err_line;
-  logic                           out_ecc_corr_valid;
-  logic                           pipe_ecc_err;
-  logic                           pipe_ecc_corr;
-  logic                           pipe_s3_evict;
+  way_mask_t                     walk_out_ways_s2;
+  logic                          walk_out_push_s2;
+  logic                          out_room;
+  logic                          out_hold_valid;
+  set_idx_t                      out_hold_set;
+  logic                          out_hold_all;
+  logic                          out_data_valid;
+  evict_idx_t                    out_data_idx;
+  line_data_t                    out_data;
+  logic                          out_ecc_err_valid;
+  line_addr_t                    out_ecc_err_line;
+  logic                          out_ecc_corr_valid;
+  logic                          pipe_ecc_err_s5;
+  logic                          pipe_ecc_corr_s5;
+  logic                          pipe_s3_evict;
 
   // Reservation of the next free MSHR and eviction entry for the oldest reject
-  logic                           holder_valid_q;
-  port_idx_t                      holder_port_q;
+  logic                          holder_valid_q;
+  port_idx_t                     holder_port_q;
 
   // Credits
-  credit_t      [   NumPorts-1:0] credit_q;
-  logic         [   NumPorts-1:0] credit_ok_q;
+  credit_t      [  NumPorts-1:0] credit_q;
+  logic         [  NumPorts-1:0] credit_ok_q;
 
   // S3 to S6 hazards
-  logic         [            4:0] rmw_valid;
-  set_idx_t     [            4:0] rmw_set;
-  logic         [            2:0] rmw_late_valid;
-  set_idx_t     [            2:0] rmw_late_set;
+  logic         [           4:0] rmw_valid;
+  set_idx_t     [           4:0] rmw_set;
+  logic         [           2:0] rmw_late_valid;
+  set_idx_t     [           2:0] rmw_late_set;
 
   // Clear the state RAM one set per cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -342,51 +341,49 @@ module lnd_tag_pipe
       .SetsPerSlice(SetsPerSlice),
       .CreditWidth (CreditWidth)
   ) u_issue (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .clear_issue_done         (clear_done_q),
-      .xbar_issue_req_valid     (xbar_slice_req_valid),
-      .xbar_issue_req           (xbar_slice_req),
-      .mshr_issue_install_valid (mshr_tag_install_valid),
-      .mshr_issue_install       (mshr_tag_install),
-      .mshr_issue_replay_valid  (mshr_tag_replay_valid),
-      .mshr_issue_replay        (mshr_tag_replay),
-      .mshr_issue_credit_wait   (mshr_tag_credit_wait),
-      .mshr_issue_ack_wait      (mshr_tag_ack_wait),
-      .walk_issue_valid         (walk_tag_valid),
-      .walk_issue_slot          (walk_tag_slot),
-      .pf_issue_valid           (pf_tag_valid),
-      .pf_issue_req             (pf_tag_req),
-      .flow_issue_port_ready    (~blocked_q & pool_ready),
-      .flow_issue_pf_ready      (!pf_busy_q && !pf_blocked_q && pf_pool_ready),
-      .flow_issue_credit        (credit_q),
-      .pipe_issue_valid_s1      (valid_s1_q),
-      .pipe_issue_set_s1        (issue_set_s1_q),
-      .pipe_issue_two_beats_s1  (rsp_s1 && (&slot_s1_q.hdr.halves)),
-      .pipe_issue_port_s1       (slot_s1_q.port),
-      .pipe_issue_rmw_valid     (rmw_valid),
-      .pipe_issue_rmw_set       (rmw_set),
-      .pipe_issue_rmw_valid_s3  (rmw_late_valid[0]),
-      .pipe_issue_rmw_bank_s3   (bank_of(rmw_late_set[0])),
-      .pipe_issue_reject_s2     (reject_s2 && is_port_s2),
-      .pipe_issue_port_s2       (slot_s2_q.port),
-      .pipe_issue_set_s2        (issue_set_s2_q),
-      .pipe_issue_walk_s2       (valid_s2_q && walk_hold_s2_q),
-      .out_issue_hold_valid     (out_hold_valid),
-      .out_issue_hold_set       (out_hold_set),
-      .out_issue_hold_bank_valid(out_hold_bank_valid),
-      .out_issue_hold_bank      (out_hold_bank),
-      .out_issue_hold_all       (out_hold_all),
-      .issue_pipe_gnt_s0        (gnt_s0),
-      .issue_pipe_valid_s0      (issue_s0),
-      .issue_pipe_squash_s0     (squash_s0),
-      .issue_pipe_rsp_s0        (src_rsp_s0),
-      .issue_pipe_port_s0       (src_port_s0),
-      .issue_pipe_halves_s0     (src_halves_s0),
-      .issue_pipe_slot_s0       (slot_s0),
-      .issue_pipe_slot_data_s0  (slot_data_s0),
-      .issue_pipe_set_s0        (set_s0),
-      .issue_pipe_fwd_hit_s0    (fwd_hit_s0)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .clear_issue_done        (clear_done_q),
+      .xbar_issue_req_valid    (xbar_slice_req_valid),
+      .xbar_issue_req          (xbar_slice_req),
+      .mshr_issue_install_valid(mshr_tag_install_valid),
+      .mshr_issue_install      (mshr_tag_install),
+      .mshr_issue_replay_valid (mshr_tag_replay_valid),
+      .mshr_issue_replay       (mshr_tag_replay),
+      .mshr_issue_credit_wait  (mshr_tag_credit_wait),
+      .mshr_issue_ack_wait     (mshr_tag_ack_wait),
+      .walk_issue_valid        (walk_tag_valid),
+      .walk_issue_slot         (walk_tag_slot),
+      .pf_issue_valid          (pf_tag_valid),
+      .pf_issue_req            (pf_tag_req),
+      .flow_issue_port_ready   (~blocked_q & pool_ready),
+      .flow_issue_pf_ready     (!pf_busy_q && !pf_blocked_q && pf_pool_ready),
+      .flow_issue_credit       (credit_q),
+      .pipe_issue_valid_s1     (valid_s1_q),
+      .pipe_issue_set_s1       (issue_set_s1_q),
+      .pipe_issue_two_beats_s1 (rsp_s1 && (&slot_s1_q.hdr.halves)),
+      .pipe_issue_port_s1      (slot_s1_q.port),
+      .pipe_issue_rmw_valid    (rmw_valid),
+      .pipe_issue_rmw_set      (rmw_set),
+      .pipe_issue_rmw_valid_s3 (rmw_late_valid[0]),
+      .pipe_issue_rmw_bank_s3  (bank_of(rmw_late_set[0])),
+      .pipe_issue_reject_s2    (reject_s2 && is_port_s2),
+      .pipe_issue_port_s2      (slot_s2_q.port),
+      .pipe_issue_set_s2       (issue_set_s2_q),
+      .pipe_issue_walk_s2      (valid_s2_q && walk_hold_s2_q),
+      .out_issue_hold_valid    (out_hold_valid),
+      .out_issue_hold_set      (out_hold_set),
+      .out_issue_hold_all      (out_hold_all),
+      .issue_pipe_gnt_s0       (gnt_s0),
+      .issue_pipe_valid_s0     (issue_s0),
+      .issue_pipe_squash_s0    (squash_s0),
+      .issue_pipe_rsp_s0       (src_rsp_s0),
+      .issue_pipe_port_s0      (src_port_s0),
+      .issue_pipe_halves_s0    (src_halves_s0),
+      .issue_pipe_slot_s0      (slot_s0),
+      .issue_pipe_slot_data_s0 (slot_data_s0),
+      .issue_pipe_set_s0       (set_s0),
+      .issue_pipe_fwd_hit_s0   (fwd_hit_s0)
   );
 
   assign tag_mshr_install_take_s0 = gnt_s0[SrcInstall];
@@ -823,18 +820,17 @@ module lnd_tag_pipe
       .pipe_out_s3_evict        (pipe_s3_evict),
       .pipe_out_s6_valid        (tag_data_wr_valid_s6),
       .pipe_out_s6_set          (tag_data_wr_s6.set),
-      .pipe_out_ecc_err         (pipe_ecc_err),
-      .pipe_out_ecc_corr        (pipe_ecc_corr),
+      .pipe_out_ecc_err_s5      (pipe_ecc_err_s5),
+      .pipe_out_ecc_corr_s5     (pipe_ecc_corr_s5),
       .out_pipe_room            (out_room),
       .out_pipe_busy            (tag_walk_busy),
       .out_pipe_hold_valid      (out_hold_valid),
       .out_pipe_hold_set        (out_hold_set),
-      .out_pipe_hold_bank_valid (out_hold_bank_valid),
-      .out_pipe_hold_bank       (out_hold_bank),
       .out_pipe_hold_all        (out_hold_all),
       .tag_evict_out_alloc_valid(tag_evict_out_alloc_valid),
       .tag_evict_out_alloc_line (tag_evict_out_alloc_line),
       .evict_tag_out_alloc_idx  (evict_tag_out_alloc_idx),
+      .tag_data_out_offer       (tag_data_out_offer),
       .tag_data_out_valid       (tag_data_out_valid),
       .tag_data_out_set         (tag_data_out_set),
       .tag_data_out_way         (tag_data_out_way),
@@ -937,8 +933,8 @@ module lnd_tag_pipe
       .data_pipe_rmw_valid    (rmw_late_valid),
       .data_pipe_rmw_set      (rmw_late_set),
       .data_pipe_evict_s3     (pipe_s3_evict),
-      .data_pipe_ecc_err      (pipe_ecc_err),
-      .data_pipe_ecc_corr     (pipe_ecc_corr),
+      .data_pipe_ecc_err_s5   (pipe_ecc_err_s5),
+      .data_pipe_ecc_corr_s5  (pipe_ecc_corr_s5),
       .out_data_valid         (out_data_valid),
       .out_data_idx           (out_data_idx),
       .out_data               (out_data),

@@ -43,8 +43,8 @@ module lnd_tag_pipe_data
     output set_idx_t   [         2:0] data_pipe_rmw_set,
     // line transfer and error reports of the pipeline, and those of the read-out lane
     output logic                      data_pipe_evict_s3,
-    output logic                      data_pipe_ecc_err,
-    output logic                      data_pipe_ecc_corr,
+    output logic                      data_pipe_ecc_err_s5,
+    output logic                      data_pipe_ecc_corr_s5,
     input  logic                      out_data_valid,
     input  evict_idx_t                out_data_idx,
     input  line_data_t                out_data,
@@ -188,8 +188,8 @@ module lnd_tag_pipe_data
       ecc_err_valid_s6_q <= 1'b0;
       ecc_corr_valid_s6_q <= 1'b0;
     end else begin
-      ecc_err_valid_s6_q <= ecc_err_s5;
-      ecc_corr_valid_s6_q <= valid_s5_q && data_tag_rsp_valid_s5 && |data_tag_rsp_s5.corrected;
+      ecc_err_valid_s6_q <= ecc_err_s5 || out_ecc_err_valid;
+      ecc_corr_valid_s6_q <= data_pipe_ecc_corr_s5 || out_ecc_corr_valid;
       rsp_valid_s6_q   <= valid_s5_q && op_s5_q.rsp;
       wr_valid_s6_q    <= valid_s5_q && op_s5_q.rmw;
       wack_valid_s6_q  <= valid_s5_q && op_s5_q.wack;
@@ -221,6 +221,9 @@ module lnd_tag_pipe_data
     if (ecc_err_s5) begin
       ecc_err_s6_q.line_addr <= op_s5_q.line_addr;
       ecc_err_s6_q.kind <= op_s5_q.ecc_kind;
+    end else if (out_ecc_err_valid) begin
+      ecc_err_s6_q.line_addr <= out_ecc_err_line;
+      ecc_err_s6_q.kind <= EccKindWriteBack;
     end
     if (valid_s5_q && op_s5_q.evict) begin
       evict_idx_s6_q  <= op_s5_q.evict_idx;
@@ -296,15 +299,12 @@ module lnd_tag_pipe_data
   assign data_mshr_ack_take = mshr_data_ack_valid &&
       !(wack_valid_s6_q && (wack_port_s6_q == mshr_data_ack.port));
 
-  // Report data errors, those of the read-out lane when the pipeline has none
-  assign data_pipe_ecc_err = ecc_err_valid_s6_q;
-  assign data_pipe_ecc_corr = ecc_corr_valid_s6_q;
-  assign tag_ctrl_ecc_err_valid = ecc_err_valid_s6_q || out_ecc_err_valid;
-  assign tag_ctrl_ecc_err = ecc_err_valid_s6_q ? ecc_err_s6_q : '{
-          line_addr: out_ecc_err_line,
-          kind: EccKindWriteBack
-      };
-  assign tag_ctrl_ecc_corr_valid = ecc_corr_valid_s6_q || out_ecc_corr_valid;
+  // Report data errors, those of the read-out lane in cycles the pipeline leaves free
+  assign data_pipe_ecc_err_s5 = ecc_err_s5;
+  assign data_pipe_ecc_corr_s5 = valid_s5_q && data_tag_rsp_valid_s5 && |data_tag_rsp_s5.corrected;
+  assign tag_ctrl_ecc_err_valid = ecc_err_valid_s6_q;
+  assign tag_ctrl_ecc_err = ecc_err_s6_q;
+  assign tag_ctrl_ecc_corr_valid = ecc_corr_valid_s6_q;
 
   // Pass the line to the eviction buffer. The read-out lane uses the port only in
   // cycles that the pipeline leaves free.

@@ -8,56 +8,54 @@ module lnd_tag_pipe_issue
     parameter int CreditWidth = 6,
     localparam int SetBits = $clog2(SetsPerSlice)
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             clear_issue_done,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            clear_issue_done,
     // candidates
-    input  logic          [   NumPorts-1:0]                  xbar_issue_req_valid,
-    input  line_req_t     [   NumPorts-1:0]                  xbar_issue_req,
-    input  logic                                             mshr_issue_install_valid,
-    input  mshr_install_t                                    mshr_issue_install,
-    input  logic                                             mshr_issue_replay_valid,
-    input  mshr_replay_t                                     mshr_issue_replay,
-    input  logic          [   NumPorts-1:0]                  mshr_issue_credit_wait,
-    input  logic          [   NumPorts-1:0]                  mshr_issue_ack_wait,
-    input  logic                                             walk_issue_valid,
-    input  walk_slot_t                                       walk_issue_slot,
-    input  logic                                             pf_issue_valid,
-    input  pf_req_t                                          pf_issue_req,
+    input  logic          [  NumPorts-1:0]                  xbar_issue_req_valid,
+    input  line_req_t     [  NumPorts-1:0]                  xbar_issue_req,
+    input  logic                                            mshr_issue_install_valid,
+    input  mshr_install_t                                   mshr_issue_install,
+    input  logic                                            mshr_issue_replay_valid,
+    input  mshr_replay_t                                    mshr_issue_replay,
+    input  logic          [  NumPorts-1:0]                  mshr_issue_credit_wait,
+    input  logic          [  NumPorts-1:0]                  mshr_issue_ack_wait,
+    input  logic                                            walk_issue_valid,
+    input  walk_slot_t                                      walk_issue_slot,
+    input  logic                                            pf_issue_valid,
+    input  pf_req_t                                         pf_issue_req,
     // queue holds and response credits
-    input  logic          [   NumPorts-1:0]                  flow_issue_port_ready,
-    input  logic                                             flow_issue_pf_ready,
-    input  logic          [   NumPorts-1:0][CreditWidth-1:0] flow_issue_credit,
+    input  logic          [  NumPorts-1:0]                  flow_issue_port_ready,
+    input  logic                                            flow_issue_pf_ready,
+    input  logic          [  NumPorts-1:0][CreditWidth-1:0] flow_issue_credit,
     // slots ahead
-    input  logic                                             pipe_issue_valid_s1,
-    input  set_idx_t                                         pipe_issue_set_s1,
-    input  logic                                             pipe_issue_two_beats_s1,
-    input  port_idx_t                                        pipe_issue_port_s1,
-    input  logic          [            4:0]                  pipe_issue_rmw_valid,
-    input  set_idx_t      [            4:0]                  pipe_issue_rmw_set,
-    input  logic                                             pipe_issue_rmw_valid_s3,
-    input  bank_idx_t                                        pipe_issue_rmw_bank_s3,
-    input  logic                                             pipe_issue_reject_s2,
-    input  port_idx_t                                        pipe_issue_port_s2,
-    input  set_idx_t                                         pipe_issue_set_s2,
-    input  logic                                             pipe_issue_walk_s2,
+    input  logic                                            pipe_issue_valid_s1,
+    input  set_idx_t                                        pipe_issue_set_s1,
+    input  logic                                            pipe_issue_two_beats_s1,
+    input  port_idx_t                                       pipe_issue_port_s1,
+    input  logic          [           4:0]                  pipe_issue_rmw_valid,
+    input  set_idx_t      [           4:0]                  pipe_issue_rmw_set,
+    input  logic                                            pipe_issue_rmw_valid_s3,
+    input  bank_idx_t                                       pipe_issue_rmw_bank_s3,
+    input  logic                                            pipe_issue_reject_s2,
+    input  port_idx_t                                       pipe_issue_port_s2,
+    input  set_idx_t                                        pipe_issue_set_s2,
+    input  logic                                            pipe_issue_walk_s2,
     // sets and banks held for the read-out lane
-    input  logic          [ReadoutSets-1:0]                  out_issue_hold_valid,
-    input  set_idx_t      [ReadoutSets-1:0]                  out_issue_hold_set,
-    input  logic                                             out_issue_hold_bank_valid,
-    input  bank_idx_t                                        out_issue_hold_bank,
-    input  logic                                             out_issue_hold_all,
+    input  logic                                            out_issue_hold_valid,
+    input  set_idx_t                                        out_issue_hold_set,
+    input  logic                                            out_issue_hold_all,
     // chosen slot
-    output logic          [ NumSources-1:0]                  issue_pipe_gnt_s0,
-    output logic                                             issue_pipe_valid_s0,
-    output logic                                             issue_pipe_squash_s0,
-    output logic          [ NumSources-1:0]                  issue_pipe_rsp_s0,
-    output port_idx_t     [ NumSources-1:0]                  issue_pipe_port_s0,
-    output halves_t       [ NumSources-1:0]                  issue_pipe_halves_s0,
-    output slot_t                                            issue_pipe_slot_s0,
-    output slot_data_t                                       issue_pipe_slot_data_s0,
-    output logic          [    SetBits-1:0]                  issue_pipe_set_s0,
-    output logic                                             issue_pipe_fwd_hit_s0
+    output logic          [NumSources-1:0]                  issue_pipe_gnt_s0,
+    output logic                                            issue_pipe_valid_s0,
+    output logic                                            issue_pipe_squash_s0,
+    output logic          [NumSources-1:0]                  issue_pipe_rsp_s0,
+    output port_idx_t     [NumSources-1:0]                  issue_pipe_port_s0,
+    output halves_t       [NumSources-1:0]                  issue_pipe_halves_s0,
+    output slot_t                                           issue_pipe_slot_s0,
+    output slot_data_t                                      issue_pipe_slot_data_s0,
+    output logic          [   SetBits-1:0]                  issue_pipe_set_s0,
+    output logic                                            issue_pipe_fwd_hit_s0
 );
 
   logic     [NumSources-1:0] src_offer_s0;
@@ -124,21 +122,14 @@ module lnd_tag_pipe_issue
     end
   end
 
-  // Hold every source off a set whose ways a walk slot in S2 or the read-out lane may still
-  // read out, so that no slot changes or reuses them first, and off the bank of a read-out
-  // that has waited long
+  // Hold every source off a set whose lines a walk slot in S2 or the read-out lane may still
+  // read out, so that no slot changes or reuses them first, and off every set while a
+  // read-out has waited long
   always_comb begin
     for (int src = 0; src < NumSources; src++) begin
-      logic held;
-      held = out_issue_hold_all ||
-          (pipe_issue_walk_s2 && (src_set_s0[src] == pipe_issue_set_s2)) ||
-          (out_issue_hold_bank_valid && (bank_of(src_set_s0[src]) == out_issue_hold_bank));
-      for (int entry = 0; entry < ReadoutSets; entry++) begin
-        if (out_issue_hold_valid[entry] && (src_set_s0[src] == out_issue_hold_set[entry])) begin
-          held = 1'b1;
-        end
-      end
-      src_valid_s0[src] = src_offer_s0[src] && !held;
+      src_valid_s0[src] = src_offer_s0[src] && !out_issue_hold_all &&
+          !(pipe_issue_walk_s2 && (src_set_s0[src] == pipe_issue_set_s2)) &&
+          !(out_issue_hold_valid && (src_set_s0[src] == out_issue_hold_set));
     end
   end
 

@@ -9,70 +9,55 @@ module lnd_tag_pipe_readout
     localparam int SetBits = $clog2(SetsPerSlice),
     localparam int TagWidth = LineAddrWidth - 2 - SetBits
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    // ways a walk slot handed over at S2
-    input  logic                                       pipe_out_push_s2,
-    input  set_idx_t                                   pipe_out_set_s2,
-    input  way_mask_t                                  pipe_out_ways_s2,
-    input  logic       [    NumWays-1:0][TagWidth-1:0] pipe_out_tags_s2,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    // ways a walk slot hands over at S2
+    input  logic                                    pipe_out_push_s2,
+    input  set_idx_t                                pipe_out_set_s2,
+    input  way_mask_t                               pipe_out_ways_s2,
+    input  logic       [ NumWays-1:0][TagWidth-1:0] pipe_out_tags_s2,
     // data array and eviction buffer use of the pipeline
-    input  logic                                       pipe_out_s3_valid,
-    input  set_idx_t                                   pipe_out_s3_set,
-    input  logic                                       pipe_out_s3_evict,
-    input  logic                                       pipe_out_s6_valid,
-    input  set_idx_t                                   pipe_out_s6_set,
-    input  logic                                       pipe_out_ecc_err,
-    input  logic                                       pipe_out_ecc_corr,
+    input  logic                                    pipe_out_s3_valid,
+    input  set_idx_t                                pipe_out_s3_set,
+    input  logic                                    pipe_out_s3_evict,
+    input  logic                                    pipe_out_s6_valid,
+    input  set_idx_t                                pipe_out_s6_set,
+    input  logic                                    pipe_out_ecc_err_s5,
+    input  logic                                    pipe_out_ecc_corr_s5,
     // state seen by S0, S2 and the walker
-    output logic                                       out_pipe_room,
-    output logic                                       out_pipe_busy,
-    output logic       [ReadoutSets-1:0]               out_pipe_hold_valid,
-    output set_idx_t   [ReadoutSets-1:0]               out_pipe_hold_set,
-    output logic                                       out_pipe_hold_bank_valid,
-    output bank_idx_t                                  out_pipe_hold_bank,
-    output logic                                       out_pipe_hold_all,
+    output logic                                    out_pipe_room,
+    output logic                                    out_pipe_busy,
+    output logic                                    out_pipe_hold_valid,
+    output set_idx_t                                out_pipe_hold_set,
+    output logic                                    out_pipe_hold_all,
     // eviction buffer
-    output logic                                       tag_evict_out_alloc_valid,
-    output line_addr_t                                 tag_evict_out_alloc_line,
-    input  evict_idx_t                                 evict_tag_out_alloc_idx,
+    output logic                                    tag_evict_out_alloc_valid,
+    output line_addr_t                              tag_evict_out_alloc_line,
+    input  evict_idx_t                              evict_tag_out_alloc_idx,
     // data array
-    output logic                                       tag_data_out_valid,
-    output set_idx_t                                   tag_data_out_set,
-    output way_idx_t                                   tag_data_out_way,
-    input  logic                                       data_tag_out_valid,
-    input  da_rsp_t                                    data_tag_out,
+    output logic       [NumBanks-1:0]               tag_data_out_offer,
+    output logic                                    tag_data_out_valid,
+    output set_idx_t                                tag_data_out_set,
+    output way_idx_t                                tag_data_out_way,
+    input  logic                                    data_tag_out_valid,
+    input  da_rsp_t                                 data_tag_out,
     // line into the eviction buffer, and its data error report
-    output logic                                       out_data_valid,
-    output evict_idx_t                                 out_data_idx,
-    output line_data_t                                 out_data,
-    output logic                                       out_ecc_err_valid,
-    output line_addr_t                                 out_ecc_err_line,
-    output logic                                       out_ecc_corr_valid
+    output logic                                    out_data_valid,
+    output evict_idx_t                              out_data_idx,
+    output line_data_t                              out_data,
+    output logic                                    out_ecc_err_valid,
+    output line_addr_t                              out_ecc_err_line,
+    output logic                                    out_ecc_corr_valid
 );
 
   localparam slice_idx_t SliceBits = slice_idx_t'(SliceIndex);
-  localparam int WaitWidth = 5;
-  localparam logic [WaitWidth-1:0] HoldBankWait = WaitWidth'(8);
-  localparam logic [WaitWidth-1:0] HoldAllWait = WaitWidth'(16);
+  localparam int WaitWidth = 4;
+  localparam logic [WaitWidth-1:0] HoldWait = WaitWidth'(8);
   localparam int ReportDepth = 4;
   localparam int ReportCountWidth = $clog2(ReportDepth + 1);
   localparam logic [ReportCountWidth:0] ReportLimit = (ReportCountWidth + 1)'(ReportDepth);
 
   typedef logic [TagWidth-1:0] tag_t;
-
-  // Set whose ways wait for their read-out
-  typedef struct packed {
-    set_idx_t                         set;
-    way_mask_t                        ways;
-    logic [NumWays-1:0][TagWidth-1:0] tags;
-  } out_set_t;
-
-  // Read-out on its way to the eviction buffer
-  typedef struct packed {
-    evict_idx_t idx;
-    line_addr_t line_addr;
-  } out_flight_t;
 
   // Data error report waiting for the report outputs
   typedef struct packed {
@@ -91,166 +76,182 @@ module lnd_tag_pipe_readout
     return line_addr;
   endfunction
 
-  logic        [     ReadoutSets-1:0] valid_q;
-  out_set_t    [     ReadoutSets-1:0] sets_q;
-  logic        [     ReadoutSets-1:0] valid_next;
-  out_set_t    [     ReadoutSets-1:0] sets_next;
+  // Set whose ways wait for their read-out
+  logic                                             valid_q;
+  set_idx_t                                         set_q;
+  way_mask_t                                        ways_q;
+  logic        [         NumWays-1:0][TagWidth-1:0] tags_q;
 
-  way_mask_t                          head_pick;
-  way_idx_t                           head_way;
-  tag_t                               head_tag;
-  bank_idx_t                          head_bank;
-  logic                               bank_busy;
-  logic                               report_room;
-  logic                               launch;
-  logic                               head_done;
-  logic        [       WaitWidth-1:0] wait_q;
+  // Next way to read out, chosen a cycle ahead
+  logic                                             head_valid_q;
+  way_mask_t                                        head_pick_q;
+  way_idx_t                                         head_way_q;
+  line_addr_t                                       head_line_q;
+  way_mask_t                                        rest;
+  way_mask_t                                        rest_pick;
+  way_idx_t                                         rest_way;
+  logic                                             head_load;
+  logic        [        NumBanks-1:0]               offer_q;
 
-  logic                               flight_s1_q;
-  out_flight_t                        flight_s1_data_q;
-  logic                               flight_s2_q;
-  out_flight_t                        flight_s2_data_q;
-  logic                               line_valid_q;
-  evict_idx_t                         line_idx_q;
-  line_data_t                         line_data_q;
-  out_report_t                        line_report_q;
-  logic        [                 1:0] flight_count;
+  logic                                             bank_busy;
+  logic                                             report_room;
+  logic                                             launch;
+  logic        [       WaitWidth-1:0]               wait_q;
 
-  logic                               report_push;
-  logic                               report_pop;
-  out_report_t                        report_head;
-  logic                               report_empty;
+  logic                                             alloc_valid_q;
+  line_addr_t                                       alloc_line_q;
+  logic                                             flight_valid_q;
+  evict_idx_t                                       flight_idx_q;
+  line_addr_t                                       flight_line_q;
+  logic                                             line_valid_q;
+  evict_idx_t                                       line_idx_q;
+  line_data_t                                       line_data_q;
+  out_report_t                                      line_report_q;
+  logic        [                 1:0]               inflight;
+
+  logic                                             report_push;
+  logic                                             report_pop;
+  out_report_t                                      report_head;
+  logic                                             report_empty;
   // Steered by the count alone
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                               report_full;
+  logic                                             report_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ReportCountWidth-1:0] report_count;
+  logic        [ReportCountWidth-1:0]               report_count;
 
-  // Pick the lowest way of the oldest set
-  assign head_pick = sets_q[0].ways & ~(sets_q[0].ways - 1'b1);
-
-  always_comb begin
-    head_way = '0;
-    for (int way = 0; way < NumWays; way++) begin
-      if (head_pick[way]) begin
-        head_way = way_idx_t'(way);
-      end
-    end
-  end
-
-  assign head_tag = sets_q[0].tags[head_way];
-  assign head_bank = bank_of(sets_q[0].set);
-
-  // Read out only in a bank that neither the S3 access nor the S6 write uses, when the
-  // slot in S3 puts no line into the eviction buffer three cycles on, and when every
+  // Read out in a cycle in which neither the S3 access nor the S6 write uses the bank,
+  // the slot in S3 puts no line into the eviction buffer three cycles on, and every
   // read-out in flight can still queue its data error report
   assign bank_busy = (pipe_out_s3_valid && (bank_of(
       pipe_out_s3_set
-  ) == head_bank)) || (pipe_out_s6_valid && (bank_of(
+  ) == bank_of(
+      set_q
+  ))) || (pipe_out_s6_valid && (bank_of(
       pipe_out_s6_set
-  ) == head_bank));
-  assign flight_count = 2'(flight_s1_q) + 2'(flight_s2_q) + 2'(line_valid_q);
-  assign report_room = (ReportCountWidth + 1)'(report_count) + (ReportCountWidth + 1)'(flight_count)
+  ) == bank_of(
+      set_q
+  )));
+  assign inflight = 2'(alloc_valid_q) + 2'(flight_valid_q) + 2'(line_valid_q);
+  assign report_room = (ReportCountWidth + 1)'(report_count) + (ReportCountWidth + 1)'(inflight)
       < ReportLimit;
-  assign launch = valid_q[0] && !bank_busy && !pipe_out_s3_evict && report_room;
-  assign head_done = launch && (sets_q[0].ways == head_pick);
+  assign launch = head_valid_q && !bank_busy && !pipe_out_s3_evict && report_room;
 
-  // Take the next set in, and drop the oldest once its last way is read out
-  always_comb begin
-    valid_next = valid_q;
-    sets_next  = sets_q;
-    if (launch) begin
-      sets_next[0].ways = sets_q[0].ways & ~head_pick;
-    end
-    if (head_done) begin
-      valid_next   = {1'b0, valid_q[1]};
-      sets_next[0] = sets_q[1];
-    end
-    if (pipe_out_push_s2) begin
-      if (!valid_next[0]) begin
-        valid_next[0] = 1'b1;
-        sets_next[0]  = '{set: pipe_out_set_s2, ways: pipe_out_ways_s2, tags: pipe_out_tags_s2};
-      end else begin
-        valid_next[1] = 1'b1;
-        sets_next[1]  = '{set: pipe_out_set_s2, ways: pipe_out_ways_s2, tags: pipe_out_tags_s2};
-      end
-    end
-  end
-
+  // Take a set in while the lane is empty, and let it go with its last read-out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= valid_next;
+      valid_q <= 1'b0;
+    end else if (pipe_out_push_s2) begin
+      valid_q <= 1'b1;
+    end else if (launch && (rest == '0)) begin
+      valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    sets_q <= sets_next;
+    if (pipe_out_push_s2) begin
+      set_q  <= pipe_out_set_s2;
+      ways_q <= pipe_out_ways_s2;
+      tags_q <= pipe_out_tags_s2;
+    end else if (launch) begin
+      ways_q <= rest;
+    end
   end
 
-  // Count the cycles the oldest read-out waits. After a while S0 keeps slots off its
-  // bank, and later off every bank, so that the S3 accesses, S6 writes and line
-  // transfers that block it drain.
+  // Choose the next way from registers: the lowest way left once the current one
+  // is read out. The pick is empty while no way is chosen.
+  assign rest = ways_q & ~head_pick_q;
+  assign rest_pick = rest & ~(rest - 1'b1);
+
+  always_comb begin
+    rest_way = '0;
+    for (int way = 0; way < NumWays; way++) begin
+      if (rest_pick[way]) begin
+        rest_way = way_idx_t'(way);
+      end
+    end
+  end
+
+  assign head_load = launch || (!head_valid_q && valid_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_pick_q  <= '0;
+      offer_q      <= '0;
+    end else if (head_load) begin
+      head_valid_q <= rest != '0;
+      head_pick_q  <= rest_pick;
+      offer_q      <= (rest != '0) ? (NumBanks'(1) << bank_of(set_q)) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_way_q  <= rest_way;
+      head_line_q <= line_of(tags_q[rest_way], set_q[SetBits-1:0]);
+    end
+  end
+
+  // Count the cycles a chosen way waits. After a while S0 issues no slot, so that the
+  // S3 accesses, S6 writes, line transfers and reports that block it drain.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
-    end else if (!valid_q[0] || launch) begin
+    end else if (!head_valid_q || launch) begin
       wait_q <= '0;
-    end else if (wait_q != '1) begin
+    end else if (wait_q != HoldWait) begin
       wait_q <= wait_q + 1'b1;
     end
   end
 
-  assign out_pipe_room = !valid_q[ReadoutSets-1];
-  assign out_pipe_busy = |valid_q;
+  assign out_pipe_room = !valid_q;
+  assign out_pipe_busy = valid_q || alloc_valid_q;
   assign out_pipe_hold_valid = valid_q;
-  always_comb begin
-    for (int entry = 0; entry < ReadoutSets; entry++) begin
-      out_pipe_hold_set[entry] = sets_q[entry].set;
-    end
-  end
-  assign out_pipe_hold_bank_valid = valid_q[0] && (wait_q >= HoldBankWait);
-  assign out_pipe_hold_bank = head_bank;
-  assign out_pipe_hold_all = valid_q[0] && (wait_q >= HoldAllWait);
+  assign out_pipe_hold_set = set_q;
+  assign out_pipe_hold_all = wait_q == HoldWait;
 
-  // Allocate the reserved entry and read the way
-  assign tag_evict_out_alloc_valid = launch;
-  assign tag_evict_out_alloc_line = line_of(head_tag, sets_q[0].set[SetBits-1:0]);
+  // Offer the way to its bank, and read it
+  assign tag_data_out_offer = offer_q;
   assign tag_data_out_valid = launch;
-  assign tag_data_out_set = sets_q[0].set;
-  assign tag_data_out_way = head_way;
+  assign tag_data_out_set = set_q;
+  assign tag_data_out_way = head_way_q;
 
-  // Follow the read through the array
+  // Allocate the reserved entry a cycle later, from registers. The walker and the lookups
+  // see the entry live before they may need it, because the lane counts as busy and holds
+  // the set until then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_s1_q  <= 1'b0;
-      flight_s2_q  <= 1'b0;
-      line_valid_q <= 1'b0;
+      alloc_valid_q  <= 1'b0;
+      flight_valid_q <= 1'b0;
+      line_valid_q   <= 1'b0;
     end else begin
-      flight_s1_q  <= launch;
-      flight_s2_q  <= flight_s1_q;
-      line_valid_q <= flight_s2_q;
+      alloc_valid_q  <= launch;
+      flight_valid_q <= alloc_valid_q;
+      line_valid_q   <= flight_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (launch) begin
-      flight_s1_data_q <= '{idx: evict_tag_out_alloc_idx, line_addr: tag_evict_out_alloc_line};
+      alloc_line_q <= head_line_q;
     end
-    if (flight_s1_q) begin
-      flight_s2_data_q <= flight_s1_data_q;
+    if (alloc_valid_q) begin
+      flight_idx_q  <= evict_tag_out_alloc_idx;
+      flight_line_q <= alloc_line_q;
     end
-    if (flight_s2_q) begin
-      line_idx_q <= flight_s2_data_q.idx;
+    if (flight_valid_q) begin
+      line_idx_q <= flight_idx_q;
       line_data_q <= data_tag_out.data;
       line_report_q <= '{
           err: data_tag_out_valid && (data_tag_out.uncorrectable != '0),
           corr: data_tag_out_valid && (data_tag_out.corrected != '0),
-          line_addr: flight_s2_data_q.line_addr
+          line_addr: flight_line_q
       };
     end
   end
+
+  assign tag_evict_out_alloc_valid = alloc_valid_q;
+  assign tag_evict_out_alloc_line = alloc_line_q;
 
   // Write the line into its entry as read. An uncorrectable granule goes to DRAM as
   // stored and is reported like a dirty victim's.
@@ -258,10 +259,11 @@ module lnd_tag_pipe_readout
   assign out_data_idx = line_idx_q;
   assign out_data = line_data_q;
 
-  // Queue data error reports until the pipeline leaves their outputs free
+  // Queue data error reports, and pass each one on in a cycle in which the pipeline's
+  // slot in S5 reports nothing of its kind
   assign report_push = line_valid_q && (line_report_q.err || line_report_q.corr);
-  assign report_pop = !report_empty && !(report_head.err && pipe_out_ecc_err) &&
-      !(report_head.corr && pipe_out_ecc_corr);
+  assign report_pop = !report_empty && !(report_head.err && pipe_out_ecc_err_s5) &&
+      !(report_head.corr && pipe_out_ecc_corr_s5);
 
   lnd_fifo #(
       .Width($bits(out_report_t)),

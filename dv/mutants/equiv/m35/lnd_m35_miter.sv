@@ -113,6 +113,8 @@ module lnd_m35_miter
     assert (u_original.later_s1_q == u_mutant.later_s1_q);
     assert (u_original.later_s2_q == u_mutant.later_s2_q);
     assert (u_original.snapshot_q == u_mutant.snapshot_q);
+    assert (u_original.pace_q == u_mutant.pace_q);
+    assert (u_original.pacing_q == u_mutant.pacing_q);
     assert (u_original.u_dirty_queue.write_ptr_q == u_mutant.u_dirty_queue.write_ptr_q);
     assert (u_original.u_dirty_queue.read_ptr_q == u_mutant.u_dirty_queue.read_ptr_q);
     assert (u_original.u_dirty_queue.count_q == u_mutant.u_dirty_queue.count_q);
