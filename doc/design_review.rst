@@ -290,6 +290,25 @@ requirements. These findings held.
        wait.
      - Top tests ``top_fairness`` and ``top_set_contention``; slot proofs
        ``walk``, ``port`` and ``contended`` (``make formal``)
+   * - 33
+     - A flush of one partition with four dirty ways in every set, under
+       uniform random hits of other partitions on all four ports. The walk
+       took a tag-pipeline slot for every dirty line it wrote back, four per
+       set, and with hits filling the slice it had exactly its slot in four.
+       The other partitions kept 0.739 to 0.750 of their hit rate, under the
+       0.75 of the requirements on some draws.
+     - high
+     - A walk slot makes every dirty line it can have an eviction entry for
+       clean or invalid in its one state write. The lowest is read at S3 and
+       the others by a read-out lane of the data array in cycles their bank
+       is free, while S0 holds the set. While sets are dirty the walker waits
+       for a few free entries and an empty lane before a first visit, so it
+       spends about one slot per set.
+     - Top tests ``top_maint_hit_share`` (four draws) and
+       ``top_maint_perf``; slice tests ``hits_under_walk`` and
+       ``walk_under_writebacks``; data array tests ``data_array_16`` and
+       ``data_array_1024``; eviction buffer tests ``evict_slice0``,
+       ``evict_slice1`` and ``evict_slice3``
 
 Review of the walk, prefill and replay rules
 --------------------------------------------

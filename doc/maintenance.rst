@@ -7,7 +7,9 @@ and reclaims, starts the four walkers together and reports the walk as done
 once all four are done. Each slice has its own walker (``lnd_maint_walk``),
 which offers one walk slot per set to the tag pipeline, sends further slots to
 sets whose dirty lines were not all written back, and then waits for the
-write-backs that were in its eviction buffer at the end of its walk. The
+write-backs that were in its eviction buffer at the end of its walk. A walk
+slot writes back as many dirty lines of its set as it can have eviction
+entries for, so a flush takes about one slot per set. The
 behaviour seen at the pins is specified in the interface specification,
 sections Maintenance and Reclaim.
 
@@ -110,8 +112,19 @@ overflows. An idle slice keeps four places held (three slots in flight and
 one offer), so with 8 entries the first visits go at one per cycle. A
 ``QueueDepth`` below 5 slows them.
 
-The walk ends when every set has had its first visit, every result is in and
-the queue is empty. In the next cycle the walker takes a snapshot of
+While the last result found dirty lines of the scope (``found``), the walker
+loads a first visit only when the read-out lane is empty and at least four
+entries more than the later visits in flight are free, or once it has waited
+15 cycles for that. The slot then finds entries and the lane for most of the
+set's dirty lines, and a flush under port traffic spends fewer slots. A result without dirty lines ends this pacing, so
+clean sets go at full rate, and the wait is bounded because the next set may
+have nothing to write back.
+
+The walk ends when every set has had its first visit, every result is in, the
+queue is empty and the read-out lane of the tag pipeline holds no set
+(``tag_walk_busy`` low). Each read-out allocates its entry before the lane lets
+its set go, so the entries of a walk's read-outs are live by then. In the next
+cycle the walker takes a snapshot of
 ``evict_walk_live``, leaving out an entry that retires in that cycle, and then
 clears each entry of the snapshot as it retires on
 ``evict_walk_retire_valid``. Whatever created them, these entries hold the
@@ -148,7 +161,11 @@ Protocol with the tag pipeline
    * - ``tag_walk_rsp_valid``, ``tag_walk_rsp``
      - One result per taken slot, three cycles after its take and in take
        order. ``dirty_left`` holds the matching dirty ways of the slot's mask
-       that the slot did not write back
+       that the slot did not write back, and ``found`` is set when the slot
+       found any matching dirty way
+   * - ``tag_walk_busy``
+     - The read-out lane holds lines of walk slots that are not yet read out.
+       Raised in the cycle after the S2 of the slot that hands them over
    * - ``evict_walk_free_count``
      - Read in the cycle a later visit is loaded into the offer, against the
        later visits in flight
@@ -205,9 +222,10 @@ Ports
    * - ``walk_tag_valid``, ``walk_tag_slot``, ``walk_tag_cmd``
      - out
      - The offer and the command
-   * - ``tag_walk_take_s0``, ``tag_walk_rsp_valid``, ``tag_walk_rsp``
+   * - ``tag_walk_take_s0``, ``tag_walk_rsp_valid``, ``tag_walk_rsp``,
+       ``tag_walk_busy``
      - in
-     - Take and result from the tag pipeline
+     - Take and result from the tag pipeline, and its read-outs still to do
    * - ``evict_walk_free_count``, ``evict_walk_live``,
        ``evict_walk_retire_valid``, ``evict_walk_retire_idx``
      - in
@@ -219,12 +237,19 @@ Limits
 A set gets one later visit every five cycles at most, because its result
 goes through the queue before the next visit is loaded. A flush with dirty
 lines in many sets keeps three later visits in flight, which can issue up to
-three visits every four cycles. In the walker unit test, with every slot taken
-and each eviction entry held 60 cycles, a flush of 16 dirty lines per set
-writes back 0.49 lines per cycle, against 0.52 that the eviction buffer can
-retire. A walker that kept one later visit in flight would reach 0.27 there.
-Under port traffic, the walker's share of one tag-pipeline slot in four bounds
-the rate instead.
+three visits every four cycles. In the walker unit test, whose pipeline model
+writes back one line per slot as a slot does when the read-out lane is full,
+every slot taken and each eviction entry held 60 cycles, a flush of 16 dirty
+lines per set writes back 0.49 lines per cycle, against 0.52 that the eviction
+buffer can retire. A walker that kept one later visit in flight would reach
+0.27 there.
+
+Under port traffic the walker has one tag-pipeline slot in four, and a slot
+writes back several lines, so the read-out lane and the eviction buffer set
+the rate. With four dirty ways in every set, hits on all four ports and a
+30-cycle write response, a flush of 1,024 sets per slice takes about 10,300
+cycles, ten cycles a set, because each first visit waits for the lane to
+empty after the set before (``top_maint_hit_share``).
 
 Verification
 ------------
@@ -236,8 +261,8 @@ its set, first visits in set order, later visits only for the ways left, at
 most three later visits in flight, each loaded only while more entries are
 free than later visits are in flight, one visit per set at a time, no queue
 overflow, the start only when idle, the command held during the walk, and a
-done pulse only after every entry live at the last result has retired, judged
-by the checker's own snapshot. For the engine, they keep their own queued
+done pulse only after every entry live once the last result is in and the
+read-out lane is empty has retired, judged by the checker's own snapshot. For the engine, they keep their own queued
 reclaim, masked by the active masks in every cycle, and check the start only
 when idle and after the clear, the ways of each reclaim walk against it, no
 way of a partition's active mask in a reclaim walk, a queued reclaim ahead of
@@ -261,7 +286,8 @@ only after all four walkers and of the kind started.
        after every entry live at the last result retired and soon after.
        It checks the limit and the load rule of later visits and one visit
        per set in flight, measures the idle walk time, and resets in
-       mid-walk. With ``+test=rate`` it runs flushes of 16 and of 8 dirty
+       mid-walk. Its pipeline model writes back one line per slot and reports
+       no read-outs With ``+test=rate`` it runs flushes of 16 and of 8 dirty
        lines in every set with every slot taken and a 60-cycle hold, prints
        the write-back rate and checks that it reaches 0.9 of what the
        eviction buffer model can retire (at 256 sets or more and a queue of

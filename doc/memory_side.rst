@@ -17,6 +17,16 @@ data follows at S6, either the whole victim line or the write's bytes with
 their strobes. An entry that is not marked partial always writes all 64 bytes,
 whatever strobes come with its data.
 
+A walk slot also reserves an entry at S2 for each further dirty line it hands
+to the read-out lane of the tag pipeline (``tag_evict_reserve_s2``). The lane
+allocates a reserved entry in the cycle after it reads its line out
+(``tag_evict_out_alloc_valid``), and the line follows two cycles later at the
+S6 port. ``evict_tag_free_count`` counts the free entries that are not
+reserved. Because a reservation keeps a second entry free, the read-out takes
+the highest free entry while S2 takes the lowest, and the two never meet. An
+entry of a read-out is chained behind older entries of its line like any
+other.
+
 The entry state, the lookup, the AW order and the B match are in
 ``lnd_evict``. The line store is in ``lnd_evict_wdata``: one 32 × 288-bit
 1R1W RAM for each beat, holding its data and strobes, a queue of the entries
@@ -128,6 +138,14 @@ checked and corrected in S4 and registered. Granules that were not read return
 zero with no flags. The S6 port writes the granules of a read-modify-write.
 The tag pipeline keeps the S3 access and the S6 write on different banks.
 
+A read-out offers one way to its bank (``tag_data_out_offer``, one bit per
+bank, from a register). A bank that neither the S3 access nor the S6 write
+uses reads all eight columns of the offered way, and the read counts as a
+read-out when ``tag_data_out_valid`` is set, which the tag pipeline raises
+only for such a bank. The line returns two cycles later on
+``data_tag_out_valid``, checked and corrected by decoders of its own, so it
+never waits for the S3 read.
+
 SECDED code
 ~~~~~~~~~~~
 
@@ -161,7 +179,12 @@ stable), the burst fields and AWID, AW order within a line against their own
 record of allocation order, allocation of free entries only, the free count,
 data, pin and copy only for suitable entries, no retirement of a pinned entry
 or of one without its B, one bank per cycle in the data array, and that every
-S6 write follows the S3 read of its line three cycles earlier.
+S6 write follows the S3 read of its line three cycles earlier. For the
+read-out lane they check the free and reserved counts against the live
+entries, reservations only out of free entries, each read-out allocation of a
+free entry against a reservation and never the entry S2 allocates, AW only
+for an entry whose line data is in, and a read-out bank that no other access
+uses.
 
 .. list-table:: Unit tests
    :header-rows: 1
@@ -172,13 +195,16 @@ S6 write follows the S3 read of its line three cycles earlier.
      - Every single-bit flip of 112 words, every double flip of 8 words,
        random double flips of 104 words, and poisoned words
    * - ``lnd_data_array_tb`` (``data_array_16``, ``data_array_1024``)
-     - Random reads, whole-granule writes with poison and read-modify-writes
-       against a reference image, with up to two bit flips per granule made in
-       the RAM models, and a reset in mid-traffic
+     - Random reads, whole-granule writes with poison, read-modify-writes and
+       read-outs, some only offered, in the banks the other accesses leave
+       free, against a
+       reference image, with up to two bit flips per granule made in the RAM
+       models, and a reset in mid-traffic
    * - ``lnd_evict_tb`` (``evict_slice0``, ``evict_slice1``,
        ``evict_slice3``)
-     - Random allocation, data, lookups, pins and copies in busy and sparse
-       phases against a memory model with 60 to 200 cycles of latency, random
+     - Random allocation, reservations and allocations of reserved entries,
+       data, lookups, pins and copies in busy and sparse phases against a
+       memory model with 60 to 200 cycles of latency, random
        ready signals, 1 in 30 error responses and a 1,500-cycle AR stall. It
        checks same-line write order in the memory image, copy data, lookups
        around each B, error reports, fills, and a reset in mid-traffic

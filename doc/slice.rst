@@ -15,7 +15,8 @@ files of their own: ``lnd_tag_pipe_issue`` chooses the slot at S0,
 ``lnd_tag_pipe_decide`` makes the S2 decision, ``lnd_tag_pipe_data`` runs S3 to
 S6, ``lnd_tag_pipe_flow`` keeps the queue holds and the response credits, and
 ``lnd_tag_pipe_report`` registers the reports to the walker, the prefill queue
-and the counters.
+and the counters, and ``lnd_tag_pipe_readout`` writes back the further dirty
+lines of walk slots.
 
 Pipeline
 --------
@@ -77,7 +78,11 @@ The urgent turn ends when the queue is granted or stops offering its request,
 a credit shortage included.
 Installs, replays, prefill and an urgent walker still go first. The set of the
 urgent queue is registered, so the compare sits beside the other set compares
-at S0. The bounds this gives are proved in :doc:`formal` (Port slot).
+at S0. The bounds this gives are proved in :doc:`formal` (Port slot). The
+holds of the read-out lane (see Read-out lane) act on the candidates before
+the arbiter, so a candidate they hold is not offered and does not count as
+waiting. A set stays held for a few cycles after its walk slot, and every
+set only after a read-out has waited 8 cycles.
 
 The set compares at S0 read copies of the S1 and S2 sets that are kept for
 them alone. The MSHR and eviction buffer lookups, the state write and the
@@ -286,6 +291,19 @@ Hazards
    * - Second response beat meets the next slot's first beat
      - S0 holds a response to the port of a two-beat read in S1 for one
        cycle
+   * - A walk slot has made a line clean or invalid whose data is still in
+       the array for the read-out lane. A write, install, replay,
+       consume-once read, victim read or read-modify-write could change or
+       reuse the way first, and a miss could read DRAM before the entry of
+       the line exists
+     - S0 issues nothing to the set of a walk slot in S2 that has more than
+       one matching dirty line, nor to the set in the read-out lane. The set
+       leaves the lane in the cycle after its last read-out, and the entry of
+       that read-out is allocated in that cycle, so it is live when the next
+       slot of the set looks it up at S1
+   * - A read-out and the S2 allocation take the same eviction entry
+     - The read-out's entry is reserved, so at least two are free. S2 takes
+       the lowest free entry and the read-out the highest
 
 Reject and retry
 ~~~~~~~~~~~~~~~~
@@ -344,7 +362,8 @@ Walk slots
 
 A walk slot names a set, a way mask and whether it is a later visit. It is
 never rejected and never squashed, and its result (``tag_walk_rsp``) is
-registered one cycle after its S2, three cycles after the take.
+registered one cycle after its S2, three cycles after the take. The result
+gives the dirty ways left and whether the slot found any matching dirty line.
 
 At S1 a way matches when it is valid, in the slot's mask and in the scope of
 the command: owned by the partition, with a line address inside the range
@@ -365,14 +384,22 @@ reserved way whose fill is not installed is not valid, so it never matches.
        (allocated at S2, read at S3, into the entry at S6), then clean, or
        invalid for an invalidating command
      - The same
+   * - Further matching dirty lines, lowest first, one for each further
+       entry the slot may take, while the read-out lane has room
+     - Clean, or invalid for an invalidating command, in the same state
+       write. Each reserves an eviction entry at S2 and goes to the read-out
+       lane
+     - The same
    * - Other matching dirty lines
      - Returned in ``dirty_left`` for a later visit
      - The same
 
-A walk slot that finds a dirty line and no eviction entry it may take claims
-the next entry that frees, ahead of the holder among the port queues, which
-then need one entry more than before. The claim ends when a walk slot takes an
-entry, or when a later visit finds nothing left to write back. A first visit of
+A walk slot may take every free eviction entry, less the one kept back for a
+port queue's claim. A walk slot that finds a dirty line and no eviction entry
+it may take claims the next entry that frees, ahead of the holder among the
+port queues, which then need one entry more than before. The claim ends when a
+walk slot takes an entry, or when a later visit finds nothing left to write
+back. A first visit of
 a set without matching dirty lines leaves the claim as it is, so the walk keeps
 its turn while it passes clean sets. Without the claim, a walk slot takes an
 entry only while more than one is free if a port queue holds the claim. When the
@@ -381,6 +408,40 @@ them in turn. An invalidated way that is still reserved keeps its reserved bit, 
 its MSHR re-arms at its next replay and fetches the line again. Walk slots leave
 the RRPV unchanged, take no response credit, and obey the same-set gap and the
 partial-write holds like every slot.
+
+Read-out lane
+~~~~~~~~~~~~~
+
+The read-out lane (``lnd_tag_pipe_readout``) writes back the further lines of
+a walk slot without a pipeline slot of their own. It holds the set of one
+walk slot with its ways still to read out and the tags of its ways. One cycle
+ahead it chooses the lowest way left and rebuilds its line address, so that
+the data array and the eviction buffer see only registers. The chosen way is
+offered to its bank in every cycle, and a bank that no other access uses
+reads it. The lane takes the line (a read-out) in a cycle in which
+
+- neither the S3 access nor the S6 write uses the set's bank,
+- the slot in S3 puts no line into the eviction buffer, because the line read
+  out takes the buffer's line port three cycles later, and
+- the error reports of every read-out in flight fit in the lane's report
+  queue.
+
+A read-out reads all eight columns of the way and allocates its reserved
+eviction entry in the next cycle. The data array checks and corrects the line
+with decoders of its own, and the line goes into its entry at the S6 port with
+all strobes set, three cycles after the read.
+The entry sends AW only once the line is in, like every entry. A line with an
+uncorrectable granule is written back as read.
+
+A walk slot hands over its further lines only while the lane is empty.
+Otherwise it writes back its lowest dirty line alone, as a later visit does
+when no further entry is free. The walker paces its first visits to find the
+lane empty (see the maintenance note).
+
+A way that has waited 8 cycles keeps S0 from issuing any slot until it is read
+out, so that the accesses, line transfers and error reports that hold it
+drain. This hold does not arise under ordinary traffic, because a random
+access meets the bank of the way one cycle in four.
 
 Prefill slots
 -------------
@@ -418,7 +479,9 @@ Every event below is registered one cycle after the S2 of its slot.
        victim of an allocating miss, the line a consume-once read drops, and
        each line a walk invalidates. The owners come from the tag RAMs
 
-Data errors are reported one cycle after S5.
+Data errors are reported one cycle after S5. A report of the read-out lane
+waits in a queue of four until the pipeline reports nothing of its kind in a
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -428,7 +491,7 @@ Data errors are reported one cycle after S5.
    * - A read, hit or replay, with an uncorrectable granule among those read
      - ``EccKindRead`` with the slot's line
    * - A victim or walk read-out into the eviction buffer with an
-       uncorrectable granule
+       uncorrectable granule, at S3 or in the read-out lane
      - ``EccKindWriteBack`` with the line written back
    * - A partial write that poisons a granule (its B is SLVERR)
      - ``EccKindPartial`` with the written line
@@ -487,6 +550,15 @@ keep the S0 to S2 paths short:
   is taken as the head. It cannot be popped before its first beat is read.
 - The set part of a walked line is compared with the bounds of a range command
   at S0, so that S1 compares only the tags of the ways.
+- The read-out lane decides from registers: the S3 access and whether it
+  moves a line, the S6 write, its own sets and stages and its report queue.
+  The S0 holds compare each candidate's set with the lane's registered set
+  and with the S2 set copy, beside the other set compares. A chosen way is
+  offered to its bank from a register, so the bank enables do not wait for
+  the lane's decision, and the eviction entry is allocated a cycle after the
+  read from registered state. At S2 a walk slot
+  ranks its dirty ways from registers against the free entries, so the
+  decision of a port slot does not wait for it.
 - S1 chooses the victim both from the state RAM and from the forward register,
   and the forward select, registered at S0 from a compare of each candidate's
   set with the S2 set, picks one of the two results last.
@@ -529,6 +601,9 @@ Structure and sizes
      - Queue wake-ups, pool holds and claims, response credits
    * - ``lnd_tag_pipe_report``
      - Registered walk results, prefill outcomes and counter events
+   * - ``lnd_tag_pipe_readout``
+     - Read-out lane: sets and ways to read out, the holds it asks of S0,
+       the stages to the eviction buffer and the queue of its error reports
    * - ``lnd_mshr``
      - The 32 entries, the S1 lookup, the free list, and one round-robin
        arbiter each (``lnd_arb_rr``) for installs, replays, write
@@ -565,6 +640,12 @@ Structure and sizes
    * - Walker queue of sets with dirty ways left
      - 8
      - Flops
+   * - Read-out lane set, with the tags of its ways
+     - 1
+     - Flops
+   * - Read-out lane error reports
+     - 4
+     - Flops
    * - Fill read queue to AR, write data buffer to W
      - 2 and 2
      - Flops
@@ -596,7 +677,12 @@ Checkers
        and prefill slot rules, occupancy events equal to the state change,
        the credit flag, no grant of the urgent port's set or of a partial
        write in its bank to another port, and the walk and port slot bounds
-       of the formal proofs
+       of the formal proofs. For the read-out lane: lines handed over only
+       with the slot's own write-back and one reserved entry each, dirty
+       cleared exactly on the lines written back, no grant to a set with a
+       line to read out or whose walk slot in S2 hands lines over, and each
+       read-out of a handed-over way in a bank that no other access uses,
+       with the eviction buffer's line port free
    * - ``lnd_mshr_chk``
      - One MSHR per line outside Ack, the free count, updates only to
        entries in a fitting phase, no merge or second install after the
