@@ -127,8 +127,14 @@ walker one cycle after S2, and while it lists dirty ways left, the walker sends 
 later visit for those ways once an eviction entry is free. Walk slots come after
 installs and replays. When a port queue could issue in the same cycle, the model
 lets the arbiter pick either, which covers the share of one slot in four and any
-other share. When a result lists no dirty way, the walker notes every eviction
-entry live in that cycle and is done when all of them have retired.
+other share. A walk slot writes back its lowest dirty way through an eviction
+entry. While the read-out lane is empty it makes every further dirty way it
+can reserve an entry for clean or invalid as well and hands it to the lane,
+which reads the way's data out into its reserved entry in any later step. S0
+issues no slot while the lane holds a way or while the walk slot in S2 found
+more than one dirty way of the scope. When a result lists no dirty way, the
+walker waits for the lane to be empty, then notes every eviction entry live
+in that step and is done when all of them have retired.
 
 An observer beside the model notes the lines dirty in the scope at acceptance
 and their data, the cycle the walk passes the set (S2 of the first visit), the
@@ -171,7 +177,8 @@ second table.
        consume-once read, a walk or a victim choice (a larger count is reported as a
        livelock).
        The pipeline and walk models also require that a hit at the head of a port
-       queue is never held at S0 by MSHR or eviction occupancy.
+       queue is never held at S0 by MSHR or eviction occupancy. In the walk
+       model the hold of the read-out lane may hold it.
 
 .. list-table::
    :header-rows: 1
@@ -194,7 +201,8 @@ second table.
        moment or newer data. Every line that the walk cleaned, invalidated or
        wrote back has its latest write in DRAM. Both hold unless the line was
        written after the pass. DRAM here means DRAM itself, without the eviction
-       buffer.
+       buffer. A way still to be read out counts as the youngest write of its
+       line on the way to DRAM in the invariants of the pipeline model.
    * - Progress
      - No reachable state is stuck, and from every reachable state the walk can
        still reach done (a Rumur liveness property). The re-arm bound of the
@@ -206,7 +214,10 @@ second table.
        changed, or writes back a line installed after the pass. A miss evicts a
        line dirty at acceptance before the pass, a miss copies from a write-back,
        a write hits after the pass, and a replay misses after the walk and
-       re-arms. The walker waits for write-backs at its end. Done comes with a line
+       re-arms. A walk slot hands a way to the read-out lane, and the walker
+       waits for the lane at its end (both reached in ``walk_part``, because a
+       range or a reclaim matches one way only). The walker waits for
+       write-backs at its end. Done comes with a line
        of the scope dirtied after the pass, and with a line dirty at acceptance
        that a write made dirty again before the pass.
 
@@ -216,7 +227,8 @@ Results
 The figures below were measured with ``dv/murphi/run.sh``, as ``make model``
 runs it, on an 8-core machine shared with other jobs at a load average of 6 to
 15. Every run used two verifier threads (``MODEL_THREADS=2``), and some ran
-next to other model runs, so the times are upper bounds. Before the reductions
+next to other model runs, so the times are upper bounds. The walk runs used
+one verifier thread. Before the reductions
 of Stored states the message and pipeline models had 1,112,175 and 5,402,803
 states, and took 155 s with two threads and 348 s with one thread on the same
 machine at a load average of 3 to 7. If a run takes longer than five minutes
@@ -253,13 +265,13 @@ reductions, so the models explore the requests that the narrower replay rule
    * - Walk (``walk_part``)
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 2 requests,
        9 start states for each of clean and invalidate of a partition
-     - 3,868,617
-     - 172 s
+     - 4,976,135
+     - 262 s
      - No error, every cover point reached
    * - Walk (``walk_range``)
      - The same, for clean and invalidate of a range and for a reclaim
      - 3,978,229
-     - 156 s
+     - 323 s
      - No error, every cover point reached
 
 Every copy with a rule switched off found its counterexample.
@@ -325,36 +337,44 @@ Every copy with a rule switched off found its counterexample.
      - 3 s
      - Counterexample found
    * - ``walk_no_writeback``
-     - 9,950
-     - 0 s
+     - 9,334
+     - 1 s
      - Counterexample found
    * - ``walk_no_left``
-     - 167,461
-     - 6 s
-     - Counterexample found
-   * - ``walk_no_recheck_dirty``
-     - 1,970,055
-     - 77 s
-     - Counterexample found
-   * - ``walk_no_recheck_match``
-     - 2,207,638
-     - 62 s
-     - Counterexample found
-   * - ``walk_no_reserved``
-     - 186,239
+     - 159,467
      - 4 s
      - Counterexample found
+   * - ``walk_no_recheck_dirty``
+     - 2,037,849
+     - 81 s
+     - Counterexample found
+   * - ``walk_no_recheck_match``
+     - 2,209,146
+     - 91 s
+     - Counterexample found
+   * - ``walk_no_reserved``
+     - 186,191
+     - 5 s
+     - Counterexample found
    * - ``walk_no_keep_resv``
-     - 33,571
+     - 34,737
      - 1 s
      - Counterexample found
    * - ``walk_no_drain_all``
-     - 501,924
-     - 11 s
+     - 488,514
+     - 14 s
      - Counterexample found
    * - ``walk_no_drain_retire``
-     - 2,616,305
-     - 69 s
+     - 2,653,317
+     - 85 s
+     - Counterexample found
+   * - ``walk_no_out_hold``
+     - 641,491
+     - 18 s
+     - Counterexample found
+   * - ``walk_no_out_drain``
+     - 304,692
+     - 8 s
      - Counterexample found
 
 Rules for the specification

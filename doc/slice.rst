@@ -440,8 +440,9 @@ lane empty (see the maintenance note).
 
 A way that has waited 8 cycles keeps S0 from issuing any slot until it is read
 out, so that the accesses, line transfers and error reports that hold it
-drain. This hold does not arise under ordinary traffic, because a random
-access meets the bank of the way one cycle in four.
+drain. Under random traffic this hold is rare, because an access meets the
+bank of the way one cycle in four. While S0 holds a set or every set, the
+requests it holds wait longer than the bounds of the arbiter proofs.
 
 Prefill slots
 -------------

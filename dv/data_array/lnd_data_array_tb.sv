@@ -323,7 +323,7 @@ module lnd_data_array_tb
   // One cycle of stimulus, driven after the falling edge
   task automatic drive_cycle(bit allow_new);
     int busy_bank;
-    busy_bank = drive_pipeline(allow_new);
+    drive_pipeline(allow_new, busy_bank);
     if (allow_new) begin
       drive_readout(busy_bank);
     end else begin
@@ -333,9 +333,8 @@ module lnd_data_array_tb
   endtask
 
   // S3 access and S6 write of a cycle, returning the bank of the S6 write
-  function automatic int drive_pipeline(bit allow_new);
+  task automatic drive_pipeline(bit allow_new, output int busy_bank);
     int line;
-    int busy_bank;
     gran_mask_t gran_en;
     gran_mask_t poison;
     line_data_t data;
@@ -367,14 +366,14 @@ module lnd_data_array_tb
     end
 
     if (!allow_new || $urandom_range(9) == 0) begin
-      return busy_bank;
+      return;
     end
 
     // Grow the pool with full-line writes, then mix reads, writes and RMWs
     if (pool.size() < PoolSize && $urandom_range(3) == 0) begin
       line = $urandom_range(Lines - 1);
       if (model_written[line] || line_bank(line) == busy_bank) begin
-        return busy_bank;
+        return;
       end
       data = random_line();
       req_valid_s3 = 1'b1;
@@ -383,19 +382,19 @@ module lnd_data_array_tb
       model_written[line] = 1'b1;
       pool.push_back(line);
       writes++;
-      return busy_bank;
+      return;
     end
     if (pool.size() == 0) begin
-      return busy_bank;
+      return;
     end
 
     line = pool[$urandom_range(pool.size()-1)];
     if (line_bank(line) == busy_bank) begin
-      return busy_bank;
+      return;
     end
     foreach (rmw_queue[index]) begin
       if (rmw_queue[index].line == line) begin
-        return busy_bank;
+        return;
       end
     end
     gran_en = random_granules();
@@ -423,8 +422,8 @@ module lnd_data_array_tb
       reads++;
       rmws++;
     end
-    return busy_bank;
-  endfunction
+    return;
+  endtask
 
   initial begin
     int seed;

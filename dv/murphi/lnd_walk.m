@@ -32,6 +32,8 @@ const
   FIX_WALK_KEEP_RESV : true;
   FIX_DRAIN_ALL : true;
   FIX_DRAIN_RETIRE : true;
+  FIX_OUT_HOLD : true;
+  FIX_OUT_DRAIN : true;
 
 type
   line_t : 0..NUM_LINES-1;
@@ -139,7 +141,7 @@ type
 
   cmd_op_t : enum { C_CLEAN, C_INVAL };
   cmd_match_t : enum { C_PART, C_RANGE, C_RECLAIM };
-  walk_phase_t : enum { W_FIRST, W_SLOT, W_AGAIN, W_DRAIN, W_DONE };
+  walk_phase_t : enum { W_FIRST, W_SLOT, W_AGAIN, W_OUT, W_DRAIN, W_DONE };
 
 var
   port : array [port_t] of port_rec_t;
@@ -170,6 +172,13 @@ var
   walk_wait : array [evict_t] of boolean;
   -- entries retired in this cycle, kept only when FIX_DRAIN_RETIRE is off
   retire_now : array [evict_t] of boolean;
+
+  -- read-out lane: ways a walk slot made clean or invalid whose lines still
+  -- wait to be read out, their line addresses, and the entries reserved
+  out_ways : ways_t;
+  out_line : array [way_t] of line_t;
+  out_resv : 0..NUM_EVICT;
+  out_waited : boolean;
 
   -- observer: the walk has passed the set, lines dirty in scope at acceptance,
   -- ways installed or written after the pass, lines written after the pass,
@@ -237,14 +246,52 @@ begin
   return -1;
 end;
 
+-- A free entry that no read-out has reserved
 function free_evict() : opt_t;
+var n : 0..NUM_EVICT; first : opt_t;
 begin
+  n := 0;
+  first := -1;
   for e : evict_t do
     if ev[e].st = E_FREE then
-      return e;
+      n := n + 1;
+      if first = -1 then
+        first := e;
+      end;
     end;
   end;
+  if n > out_resv then
+    return first;
+  end;
   return -1;
+end;
+
+function out_pending() : boolean;
+begin
+  return exists u : way_t do out_ways[u] end;
+end;
+
+-- The walk slot in S2 may hand ways to the lane: it found more than one
+-- matching dirty way at S1
+function walk_s2_hands() : boolean;
+var n : 0..NUM_WAYS;
+begin
+  if !s2.valid | s2.kind != K_WALK then
+    return false;
+  end;
+  n := 0;
+  for u : way_t do
+    if s2.state[u].valid & s2.state[u].dirty & walk_match(u) & (!s2.again | s2.ways[u]) then
+      n := n + 1;
+    end;
+  end;
+  return n > 1;
+end;
+
+-- S0 issues nothing to a set held for the read-out lane
+function out_hold() : boolean;
+begin
+  return FIX_OUT_HOLD & (out_pending() | walk_s2_hands());
 end;
 
 function youngest_evict(x : line_t) : opt_t;
@@ -278,6 +325,12 @@ begin
       if ev[e].st = E_LIVE & ev[e].line = x & ev[e].age = a & ev[e].strb[g] then
         d := ev[e].data[g];
       end;
+    end;
+  end;
+  -- a line still to be read out follows every live entry into memory
+  for w : way_t do
+    if out_ways[w] & out_line[w] = x then
+      d := cdata[w][g];
     end;
   end;
   return d;
@@ -686,6 +739,12 @@ ruleset cmd : FIRST_CMD..LAST_CMD; x0 : 0..2; y1 : 0..2 do
         due_data[tag[w]] := cdata[w];
       end;
     end;
+    for w : way_t do
+      out_ways[w] := false;
+      undefine out_line[w];
+    end;
+    out_resv := 0;
+    out_waited := false;
     walk := W_FIRST;
     undefine walk_left;
     walk_rsp := false;
@@ -791,6 +850,36 @@ end;
 
 -- Walker done once every entry it waits for has retired
 
+-- Read out a way handed over by a walk slot, into its reserved entry
+ruleset u : way_t do
+  rule "read-out"
+    out_ways[u]
+  ==>
+  var all : strb_t;
+  begin
+    for g : group_t do
+      all[g] := true;
+    end;
+    out_resv := out_resv - 1;
+    alloc_evict(out_line[u], cdata[u], all, true);
+    out_ways[u] := false;
+    if !ram[u].valid then
+      drop_data(u);
+    end;
+  end;
+end;
+
+-- The walker waits for the read-out lane, then for every write-back live then
+rule "read-out lane empty"
+  walk = W_OUT & !out_pending()
+==>
+begin
+  walk := W_DRAIN;
+  for f : evict_t do
+    walk_wait[f] := ev[f].st != E_FREE & (FIX_DRAIN_ALL | ev[f].by_walk);
+  end;
+end;
+
 rule "walk done"
   walk = W_DRAIN & forall e : evict_t do !walk_wait[e] end
 ==>
@@ -801,6 +890,7 @@ begin
     exists w : way_t do
       ram[w].valid & ram[w].dirty & due[tag[w]] & !late_write[tag[w]]
     end;
+  cover "walker waited for the read-out lane at its end" cmd_match != C_PART | out_waited;
   walk := W_DONE;
 end;
 
@@ -877,7 +967,7 @@ ruleset pick_walk : boolean do
     replay_now := -1;
     walk_now := false;
     port_now := -1;
-    if !s1.valid then
+    if !s1.valid & !out_hold() then
       install_now := install_ready();
       if install_now = -1 then
         replay_now := replay_ready();
@@ -898,6 +988,9 @@ ruleset pick_walk : boolean do
       if FIX_WALK_LEFT & exists u : way_t do walk_rsp_left[u] end then
         walk := W_AGAIN;
         walk_left := walk_rsp_left;
+      elsif FIX_OUT_DRAIN & out_pending() then
+        walk := W_OUT;
+        out_waited := true;
       else
         -- Wait for every write-back live now. One that retired this cycle has its B.
         walk := W_DRAIN;
@@ -922,7 +1015,8 @@ ruleset pick_walk : boolean do
     for q : port_t do
       hit_waiting[q] := false;
     end;
-    if !s1.valid & install_now = -1 & replay_now = -1 & !walk_now & port_now = -1 then
+    if !s1.valid & !out_hold() & install_now = -1 & replay_now = -1 & !walk_now
+       & port_now = -1 then
       for q : port_t do
         if port_ready(q) then
           x := port[q].req[port[q].issue].line;
@@ -1210,6 +1304,30 @@ ruleset pick_walk : boolean do
             drop_data(wb);
           end;
         end;
+        -- Hand further dirty ways to the read-out lane while it is empty, each
+        -- with a reserved entry. The array keeps their data until the read-out.
+        if wb != -1 & !out_pending() then
+          for u : way_t do
+            if left[u] & free_evict() != -1 then
+              left[u] := false;
+              out_ways[u] := true;
+              out_line[u] := tag[u];
+              out_resv := out_resv + 1;
+              touched[tag[u]] := true;
+              st[u].dirty := false;
+              if cmd_op = C_INVAL then
+                st[u].valid := false;
+                if !FIX_WALK_KEEP_RESV then
+                  st[u].resv := false;
+                end;
+              end;
+            end;
+          end;
+        end;
+        -- A range or a reclaim matches one way only, so only a partition
+        -- command can hand a way over
+        cover "walk slot hands a dirty way to the read-out lane"
+          cmd_match != C_PART | exists u : way_t do out_ways[u] end;
         cover "first visit writes back a dirty way" !s2.again & wb != -1;
         cover "first visit leaves a dirty way" !s2.again & exists u : way_t do left[u] end;
         cover "later visit writes back a way" s2.again & wb != -1;

@@ -138,6 +138,8 @@ run walk_no_reserved lnd_walk FIX_WALK_RESERVED "$walk" FIRST_CMD=0 LAST_CMD=1
 run walk_no_keep_resv lnd_walk FIX_WALK_KEEP_RESV "$ownership" FIRST_CMD=0 LAST_CMD=1
 run walk_no_drain_all lnd_walk FIX_DRAIN_ALL "$walk" FIRST_CMD=0 LAST_CMD=1
 run walk_no_drain_retire lnd_walk FIX_DRAIN_RETIRE "deadlock\\|walk completes" FIRST_CMD=0 LAST_CMD=1
+run walk_no_out_hold lnd_walk FIX_OUT_HOLD "$order\\|$data\\|$walk" FIRST_CMD=0 LAST_CMD=1
+run walk_no_out_drain lnd_walk FIX_OUT_DRAIN "$walk" FIRST_CMD=0 LAST_CMD=1
 
 # DRAM controller models
 dmc_data='last write accepted before it\|reach DRAM out of order\|DRAM holds the last accepted write'
