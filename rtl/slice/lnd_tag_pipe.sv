@@ -31,6 +31,7 @@ module lnd_tag_pipe
     output logic                                tag_walk_take_s0,
     output logic                                tag_walk_rsp_valid,
     output walk_rsp_t                           tag_walk_rsp,
+    output logic                                tag_walk_busy,
     // prefill queue
     input  logic                                pf_tag_valid,
     input  pf_req_t                             pf_tag_req,
@@ -82,6 +83,10 @@ module lnd_tag_pipe
     output logic                                tag_evict_alloc_valid_s2,
     output evict_alloc_t                        tag_evict_alloc_s2,
     input  evict_idx_t                          evict_tag_alloc_idx_s2,
+    output logic          [EvictCountWidth-1:0] tag_evict_reserve_s2,
+    output logic                                tag_evict_out_alloc_valid,
+    output line_addr_t                          tag_evict_out_alloc_line,
+    input  evict_idx_t                          evict_tag_out_alloc_idx,
     output logic                                tag_evict_data_valid_s6,
     output evict_idx_t                          tag_evict_data_idx_s6,
     output line_data_t                          tag_evict_data_s6,
@@ -94,7 +99,13 @@ module lnd_tag_pipe
     output logic                                tag_data_wr_valid_s6,
     output da_req_t                             tag_data_wr_s6,
     input  logic                                data_tag_rsp_valid_s5,
-    input  da_rsp_t                             data_tag_rsp_s5
+    input  da_rsp_t                             data_tag_rsp_s5,
+    output logic          [       NumBanks-1:0] tag_data_out_offer,
+    output logic                                tag_data_out_valid,
+    output set_idx_t                            tag_data_out_set,
+    output way_idx_t                            tag_data_out_way,
+    input  logic                                data_tag_out_valid,
+    input  da_rsp_t                             data_tag_out
 );
 
   localparam int SetBits = $clog2(SetsPerSlice);
@@ -242,6 +253,7 @@ module lnd_tag_pipe
   way_mask_t                     walk_match_s2_q;
   way_mask_t                     walk_dirty_s2_q;
   way_mask_t                     walk_pick_s2_q;
+  logic                          walk_hold_s2_q;
   way_idx_t                      walk_way_s2_q;
   way_mask_t                     evict_sel_s2_q;
   tag_t                          evict_tag_s2;
@@ -275,6 +287,23 @@ module lnd_tag_pipe
 
   // Walk claim on the next free eviction entry
   logic                          walk_claim_q;
+
+  // Read-out lane
+  way_mask_t                     walk_out_ways_s2;
+  logic                          walk_out_push_s2;
+  logic                          out_room;
+  logic                          out_hold_valid;
+  set_idx_t                      out_hold_set;
+  logic                          out_hold_all;
+  logic                          out_data_valid;
+  evict_idx_t                    out_data_idx;
+  line_data_t                    out_data;
+  logic                          out_ecc_err_valid;
+  line_addr_t                    out_ecc_err_line;
+  logic                          out_ecc_corr_valid;
+  logic                          pipe_ecc_err_s5;
+  logic                          pipe_ecc_corr_s5;
+  logic                          pipe_s3_evict;
 
   // Reservation of the next free MSHR and eviction entry for the oldest reject
   logic                          holder_valid_q;
@@ -341,6 +370,10 @@ module lnd_tag_pipe
       .pipe_issue_reject_s2    (reject_s2 && is_port_s2),
       .pipe_issue_port_s2      (slot_s2_q.port),
       .pipe_issue_set_s2       (issue_set_s2_q),
+      .pipe_issue_walk_s2      (valid_s2_q && walk_hold_s2_q),
+      .out_issue_hold_valid    (out_hold_valid),
+      .out_issue_hold_set      (out_hold_set),
+      .out_issue_hold_all      (out_hold_all),
       .issue_pipe_gnt_s0       (gnt_s0),
       .issue_pipe_valid_s0     (issue_s0),
       .issue_pipe_squash_s0    (squash_s0),
@@ -569,6 +602,7 @@ module lnd_tag_pipe
       walk_match_s2_q   <= walk_match_s1;
       walk_dirty_s2_q   <= walk_dirty_s1;
       walk_pick_s2_q    <= walk_pick_s1;
+      walk_hold_s2_q    <= (slot_s1_q.kind == SlotWalk) && ((walk_dirty_s1 & ~walk_pick_s1) != '0);
       walk_way_s2_q     <= walk_way_s1;
       evict_sel_s2_q    <= evict_sel_s1;
       allocating_s2_q   <= allocating_s1;
@@ -650,6 +684,7 @@ module lnd_tag_pipe
       .holder_valid(holder_valid_q),
       .holder_port(holder_port_q),
       .walk_claim(walk_claim_q),
+      .walk_room(out_room),
       .mshr_tag_free_count(mshr_tag_free_count),
       .mshr_tag_free_idx(mshr_tag_free_idx),
       .mshr_dirty_s2(mshr_dirty_s2_q),
@@ -673,6 +708,8 @@ module lnd_tag_pipe
       .tag_mshr_op_s2(tag_mshr_op_s2),
       .tag_evict_alloc_valid_s2(tag_evict_alloc_valid_s2),
       .walk_left_s2(walk_left_s2),
+      .walk_out_ways_s2(walk_out_ways_s2),
+      .walk_reserve_s2(tag_evict_reserve_s2),
       .pf_done_s2(pf_done_s2),
       .pf_err_s2(pf_err_s2),
       .hit_served_s2(hit_served_s2),
@@ -765,6 +802,48 @@ module lnd_tag_pipe
     end
   end
 
+  // Hand the further lines a walk slot took to the read-out lane
+  assign walk_out_push_s2 = is_walk_s2 && (walk_out_ways_s2 != '0);
+
+  lnd_tag_pipe_readout #(
+      .SliceIndex  (SliceIndex),
+      .SetsPerSlice(SetsPerSlice)
+  ) u_readout (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pipe_out_push_s2         (walk_out_push_s2),
+      .pipe_out_set_s2          (set_s2),
+      .pipe_out_ways_s2         (walk_out_ways_s2),
+      .pipe_out_tags_s2         (tags_s2_q),
+      .pipe_out_s3_valid        (tag_data_req_valid_s3),
+      .pipe_out_s3_set          (tag_data_req_s3.set),
+      .pipe_out_s3_evict        (pipe_s3_evict),
+      .pipe_out_s6_valid        (tag_data_wr_valid_s6),
+      .pipe_out_s6_set          (tag_data_wr_s6.set),
+      .pipe_out_ecc_err_s5      (pipe_ecc_err_s5),
+      .pipe_out_ecc_corr_s5     (pipe_ecc_corr_s5),
+      .out_pipe_room            (out_room),
+      .out_pipe_busy            (tag_walk_busy),
+      .out_pipe_hold_valid      (out_hold_valid),
+      .out_pipe_hold_set        (out_hold_set),
+      .out_pipe_hold_all        (out_hold_all),
+      .tag_evict_out_alloc_valid(tag_evict_out_alloc_valid),
+      .tag_evict_out_alloc_line (tag_evict_out_alloc_line),
+      .evict_tag_out_alloc_idx  (evict_tag_out_alloc_idx),
+      .tag_data_out_offer       (tag_data_out_offer),
+      .tag_data_out_valid       (tag_data_out_valid),
+      .tag_data_out_set         (tag_data_out_set),
+      .tag_data_out_way         (tag_data_out_way),
+      .data_tag_out_valid       (data_tag_out_valid),
+      .data_tag_out             (data_tag_out),
+      .out_data_valid           (out_data_valid),
+      .out_data_idx             (out_data_idx),
+      .out_data                 (out_data),
+      .out_ecc_err_valid        (out_ecc_err_valid),
+      .out_ecc_err_line         (out_ecc_err_line),
+      .out_ecc_corr_valid       (out_ecc_corr_valid)
+  );
+
   // Keep the S2 state write for the slot two behind
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -790,28 +869,29 @@ module lnd_tag_pipe
 
   // Report walk results, finished prefills and counter events
   lnd_tag_pipe_report u_report (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .pipe_report_walk_s2     (is_walk_s2),
-      .pipe_report_set_s2      (set_s2),
-      .pipe_report_walk_left_s2(walk_left_s2),
-      .pipe_report_pf_done_s2  (pf_done_s2),
-      .pipe_report_pf_err_s2   (pf_err_s2),
-      .pipe_report_hit_s2      (hit_served_s2),
-      .pipe_report_inc_s2      (count_inc_s2),
-      .pipe_report_part_s2     (slot_s2_q.hdr.part),
-      .pipe_report_dec_s2      (count_dec_s2),
-      .pipe_report_owner_s2    (owners_s2_q),
-      .tag_walk_rsp_valid      (tag_walk_rsp_valid),
-      .tag_walk_rsp            (tag_walk_rsp),
-      .tag_pf_done_valid       (tag_pf_done_valid),
-      .tag_pf_done_err         (tag_pf_done_err),
-      .tag_count_hit_valid     (tag_count_hit_valid),
-      .tag_count_hit_part      (tag_count_hit_part),
-      .tag_count_inc_valid     (tag_count_inc_valid),
-      .tag_count_inc_part      (tag_count_inc_part),
-      .tag_count_dec_ways      (tag_count_dec_ways),
-      .tag_count_dec_owner     (tag_count_dec_owner)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pipe_report_walk_s2      (is_walk_s2),
+      .pipe_report_set_s2       (set_s2),
+      .pipe_report_walk_left_s2 (walk_left_s2),
+      .pipe_report_walk_found_s2(walk_dirty_s2_q != '0),
+      .pipe_report_pf_done_s2   (pf_done_s2),
+      .pipe_report_pf_err_s2    (pf_err_s2),
+      .pipe_report_hit_s2       (hit_served_s2),
+      .pipe_report_inc_s2       (count_inc_s2),
+      .pipe_report_part_s2      (slot_s2_q.hdr.part),
+      .pipe_report_dec_s2       (count_dec_s2),
+      .pipe_report_owner_s2     (owners_s2_q),
+      .tag_walk_rsp_valid       (tag_walk_rsp_valid),
+      .tag_walk_rsp             (tag_walk_rsp),
+      .tag_pf_done_valid        (tag_pf_done_valid),
+      .tag_pf_done_err          (tag_pf_done_err),
+      .tag_count_hit_valid      (tag_count_hit_valid),
+      .tag_count_hit_part       (tag_count_hit_part),
+      .tag_count_inc_valid      (tag_count_inc_valid),
+      .tag_count_inc_part       (tag_count_inc_part),
+      .tag_count_dec_ways       (tag_count_dec_ways),
+      .tag_count_dec_owner      (tag_count_dec_owner)
   );
 
   // Track partial writes on their way to the S6 write
@@ -851,7 +931,16 @@ module lnd_tag_pipe
       .tag_ctrl_ecc_err       (tag_ctrl_ecc_err),
       .tag_ctrl_ecc_corr_valid(tag_ctrl_ecc_corr_valid),
       .data_pipe_rmw_valid    (rmw_late_valid),
-      .data_pipe_rmw_set      (rmw_late_set)
+      .data_pipe_rmw_set      (rmw_late_set),
+      .data_pipe_evict_s3     (pipe_s3_evict),
+      .data_pipe_ecc_err_s5   (pipe_ecc_err_s5),
+      .data_pipe_ecc_corr_s5  (pipe_ecc_corr_s5),
+      .out_data_valid         (out_data_valid),
+      .out_data_idx           (out_data_idx),
+      .out_data               (out_data),
+      .out_ecc_err_valid      (out_ecc_err_valid),
+      .out_ecc_err_line       (out_ecc_err_line),
+      .out_ecc_corr_valid     (out_ecc_corr_valid)
   );
 
 endmodule

@@ -40,6 +40,11 @@ module lnd_tag_pipe_issue
     input  logic                                            pipe_issue_reject_s2,
     input  port_idx_t                                       pipe_issue_port_s2,
     input  set_idx_t                                        pipe_issue_set_s2,
+    input  logic                                            pipe_issue_walk_s2,
+    // sets and banks held for the read-out lane
+    input  logic                                            out_issue_hold_valid,
+    input  set_idx_t                                        out_issue_hold_set,
+    input  logic                                            out_issue_hold_all,
     // chosen slot
     output logic          [NumSources-1:0]                  issue_pipe_gnt_s0,
     output logic                                            issue_pipe_valid_s0,
@@ -53,6 +58,7 @@ module lnd_tag_pipe_issue
     output logic                                            issue_pipe_fwd_hit_s0
 );
 
+  logic     [NumSources-1:0] src_offer_s0;
   logic     [NumSources-1:0] src_valid_s0;
   set_idx_t [NumSources-1:0] src_set_s0;
   logic     [NumSources-1:0] src_partial_s0;
@@ -74,26 +80,26 @@ module lnd_tag_pipe_issue
   always_comb begin
     src_partial_s0 = '0;
 
-    src_valid_s0[SrcInstall] = mshr_issue_install_valid;
+    src_offer_s0[SrcInstall] = mshr_issue_install_valid;
     src_set_s0[SrcInstall] = set_idx(mshr_issue_install.line_addr);
     issue_pipe_rsp_s0[SrcInstall] = 1'b0;
     issue_pipe_port_s0[SrcInstall] = '0;
     issue_pipe_halves_s0[SrcInstall] = '0;
 
-    src_valid_s0[SrcReplay] = mshr_issue_replay_valid;
+    src_offer_s0[SrcReplay] = mshr_issue_replay_valid;
     src_set_s0[SrcReplay] = set_idx(mshr_issue_replay.line_addr);
     issue_pipe_rsp_s0[SrcReplay] = !mshr_issue_replay.target.write &&
         !mshr_issue_replay.target.prefill;
     issue_pipe_port_s0[SrcReplay] = mshr_issue_replay.target.port;
     issue_pipe_halves_s0[SrcReplay] = mshr_issue_replay.target.halves;
 
-    src_valid_s0[SrcWalk] = walk_issue_valid;
+    src_offer_s0[SrcWalk] = walk_issue_valid;
     src_set_s0[SrcWalk] = set_idx(set_line(walk_issue_slot.set));
     issue_pipe_rsp_s0[SrcWalk] = 1'b0;
     issue_pipe_port_s0[SrcWalk] = '0;
     issue_pipe_halves_s0[SrcWalk] = '0;
 
-    src_valid_s0[SrcPrefill] = pf_issue_valid && flow_issue_pf_ready;
+    src_offer_s0[SrcPrefill] = pf_issue_valid && flow_issue_pf_ready;
     src_set_s0[SrcPrefill] = set_idx(pf_issue_req.line_addr);
     issue_pipe_rsp_s0[SrcPrefill] = 1'b0;
     issue_pipe_port_s0[SrcPrefill] = '0;
@@ -104,7 +110,7 @@ module lnd_tag_pipe_issue
       // that the credit the port returns collects for the replay. Hold a write
       // back while an MSHR acknowledgement of its port waits, so that S6 leaves
       // the port's acknowledge output free for it.
-      src_valid_s0[SrcPort+port] = xbar_issue_req_valid[port] && flow_issue_port_ready[port] &&
+      src_offer_s0[SrcPort+port] = xbar_issue_req_valid[port] && flow_issue_port_ready[port] &&
           !(mshr_issue_credit_wait[port] && !xbar_issue_req[port].hdr.write) &&
           !(mshr_issue_ack_wait[port] && xbar_issue_req[port].hdr.write);
       src_set_s0[SrcPort+port] = set_idx(xbar_issue_req[port].hdr.line_addr);
@@ -113,6 +119,17 @@ module lnd_tag_pipe_issue
       issue_pipe_halves_s0[SrcPort+port] = xbar_issue_req[port].hdr.halves;
       src_partial_s0[SrcPort+port] = xbar_issue_req[port].hdr.write &&
           xbar_issue_req[port].hdr.partial;
+    end
+  end
+
+  // Hold every source off a set whose lines a walk slot in S2 or the read-out lane may still
+  // read out, so that no slot changes or reuses them first, and off every set while a
+  // read-out has waited long
+  always_comb begin
+    for (int src = 0; src < NumSources; src++) begin
+      src_valid_s0[src] = src_offer_s0[src] && !out_issue_hold_all &&
+          !(pipe_issue_walk_s2 && (src_set_s0[src] == pipe_issue_set_s2)) &&
+          !(out_issue_hold_valid && (src_set_s0[src] == out_issue_hold_set));
     end
   end
 

@@ -14,6 +14,7 @@ module lnd_m35_miter
     input logic                             tag_walk_take_s0,
     input logic                             tag_walk_rsp_valid,
     input walk_rsp_t                        tag_walk_rsp,
+    input logic                             tag_walk_busy,
     input logic       [EvictCountWidth-1:0] evict_walk_free_count,
     input logic       [       NumEvict-1:0] evict_walk_live,
     input logic                             evict_walk_retire_valid,
@@ -58,6 +59,7 @@ module lnd_m35_miter
       .tag_walk_take_s0       (tag_walk_take_s0),
       .tag_walk_rsp_valid     (tag_walk_rsp_valid),
       .tag_walk_rsp           (tag_walk_rsp),
+      .tag_walk_busy          (tag_walk_busy),
       .evict_walk_free_count  (evict_walk_free_count),
       .evict_walk_live        (evict_walk_live),
       .evict_walk_retire_valid(evict_walk_retire_valid),
@@ -79,6 +81,7 @@ module lnd_m35_miter
       .tag_walk_take_s0       (tag_walk_take_s0),
       .tag_walk_rsp_valid     (tag_walk_rsp_valid),
       .tag_walk_rsp           (tag_walk_rsp),
+      .tag_walk_busy          (tag_walk_busy),
       .evict_walk_free_count  (evict_walk_free_count),
       .evict_walk_live        (evict_walk_live),
       .evict_walk_retire_valid(evict_walk_retire_valid),
@@ -110,6 +113,8 @@ module lnd_m35_miter
     assert (u_original.later_s1_q == u_mutant.later_s1_q);
     assert (u_original.later_s2_q == u_mutant.later_s2_q);
     assert (u_original.snapshot_q == u_mutant.snapshot_q);
+    assert (u_original.pace_q == u_mutant.pace_q);
+    assert (u_original.pacing_q == u_mutant.pacing_q);
     assert (u_original.u_dirty_queue.write_ptr_q == u_mutant.u_dirty_queue.write_ptr_q);
     assert (u_original.u_dirty_queue.read_ptr_q == u_mutant.u_dirty_queue.read_ptr_q);
     assert (u_original.u_dirty_queue.count_q == u_mutant.u_dirty_queue.count_q);
