@@ -360,8 +360,8 @@ below are open. Its coverage run and proofs have not joined CI yet.
   B returns when the channel queue accepts the write.
 - Per channel, 32 read and 32 write entries with age matrices, read-after-
   write, write-after-read and write-after-write hazards without merging, and
-  urgent writes. A port holds at most 16 entries of a channel's read queue,
-  and owns a 10-line return buffer in each channel.
+  urgent writes. Each port owns a 10-line return buffer in each channel, and
+  a read enters the channel queue only with a line of it reserved.
 - A first-ready first-come scheduler per channel, with timers for every rule
   of the active set, write watermarks and a batch budget, an age limit, urgent
   and aged entries that force their direction, open pages with an idle close,
@@ -383,7 +383,7 @@ operations, errors, resets and registers are specified in
 `doc/dmc_interface.rst`. The C register header is `sw/lnd_dmc_regs.h`. The
 RTL file list is `rtl/lnd_dmc.f` with top module `lnd_dmc`, and a simulation
 also needs `rtl/macros.f`. The design notes of its units are listed in
-`doc/index.rst`, and `doc/design_review.rst` holds its review rows D1 to D14
+`doc/index.rst`, and `doc/design_review.rst` holds its review rows D1 to D17
 with the test or run that covers each.
 
 ## Measured results
@@ -453,9 +453,6 @@ Weaknesses found and left open:
   sequencer waiting, because `INIT_RESPONSE` bounds only the drop.
 - After a read-data time-out an MRR is answered 0, which the maintenance unit
   takes as the normal refresh rate until the next MR4 read.
-- Refresh waits through a PHY update, because maintenance goes only while the
-  sequencer does not hold the channels. An update longer than about REFI / 2
-  at the hot MR4 rate that begins with the debt at +48 lets the debt pass +64.
 - A software mode-register command accepted just before an operation starts
   is issued after it, after a switch on the new set point. A ZQCAL START
   withdrawn at a switch or self-refresh entry still runs once after it. MRW,
@@ -466,12 +463,6 @@ Weaknesses found and left open:
   is combinational in the clock of an acknowledge that follows a withdrawal
   for a PHY update. Synthesis times both with the rest, and neither was
   looked at on its own.
-- A crossing side can see the other side's cleared pointer one cycle before
-  the reset state, if the pointer and reset-state synchronizers resolve a
-  metastable sample differently. Zero-delay simulation cannot show the
-  `aresetn` half of a mid-cycle clear, so the crossing checkers assert that
-  each side's READY, valid and reset state change only on its own clock
-  (`dv/dmc/chk/lnd_cdc_reset_chk.sv`, `lnd_dmc_port_chk.sv`).
 - After `aresetn`, an APB access waits until the bridge knows the state of
   the core side, up to about 50 `aclk` cycles at the 4266 set, and after
   either reset ARREADY rises about 28 to 31 `aclk` cycles after the release.
