@@ -99,6 +99,10 @@ module lnd_axi_mem_bfm
   logic [1:0] cfg_read_error_resp = RespSlvErr;
   logic [1:0] cfg_write_error_resp = RespSlvErr;
 
+  // Cycles from the last W beat to B. A negative minimum takes the latency range instead.
+  int cfg_b_delay_min = -1;
+  int cfg_b_delay_max = -1;
+
   // Counts for reports
   longint unsigned ar_count;
   longint unsigned aw_count;
@@ -140,6 +144,14 @@ module lnd_axi_mem_bfm
     int unsigned low, high;
     low  = cfg.latency_min;
     high = cfg.latency_max < low ? low : cfg.latency_max;
+    return low + next_random() % (high - low + 1);
+  endfunction
+
+  function automatic int unsigned b_delay();
+    int unsigned low, high;
+    if (cfg_b_delay_min < 0) return latency();
+    low  = cfg_b_delay_min;
+    high = cfg_b_delay_max < cfg_b_delay_min ? low : cfg_b_delay_max;
     return low + next_random() % (high - low + 1);
   endfunction
 
@@ -369,7 +381,7 @@ module lnd_axi_mem_bfm
           end
           write_data[writes[slot].order].push_back(beat);
           writes[slot].got++;
-          if (writes[slot].got == writes[slot].beats) writes[slot].due = cycle + 64'(latency());
+          if (writes[slot].got == writes[slot].beats) writes[slot].due = cycle + 64'(b_delay());
         end
       end
 

@@ -2,7 +2,8 @@
 
 // Calls on line addresses (a[39:6]): line_cached, line_dirty, line_owner, line_way,
 // dirty_lines(part), owned_count(part), owned_lines(part), valid_lines(), and for watched
-// lines (watch_line) first_removal, first_install, first_clean, first_dirty, event_count.
+// lines (watch_line) first_removal, first_install, first_clean, first_dirty, event_count,
+// event_at and state_at.
 
 `include "lnd_probe_paths.svh"
 
@@ -39,6 +40,7 @@ module lnd_top_cache_probe
     part_id_t part[];
     line_event_t watch_events[line_addr_t][$];
     line_event_t watch_last[line_addr_t];
+    line_event_t watch_start[line_addr_t];
 
     function new();
       valid    = new[NumSlices * SetsPerSlice];
@@ -194,11 +196,23 @@ module lnd_top_cache_probe
       line_event_t none[$];
       watch_events[line] = none;
       watch_last[line]   = line_now(line, now);
+      watch_start[line]  = watch_last[line];
     endfunction
 
     function void unwatch_all();
       watch_events.delete();
       watch_last.delete();
+      watch_start.delete();
+    endfunction
+
+    // State of a watched line after the RAM writes of a cycle
+    function line_event_t state_at(line_addr_t line, longint when);
+      line_event_t state;
+      state = watch_start[line];
+      for (int index = 0; index < watch_events[line].size(); index++) begin
+        if (watch_events[line][index].cycle <= when) state = watch_events[line][index];
+      end
+      return state;
     endfunction
 
     // Record the watched lines that a write to one set changed
@@ -356,6 +370,24 @@ module lnd_top_cache_probe
 
   function automatic int event_count(line_addr_t line);
     return shadow.event_count(line);
+  endfunction
+
+  // State of a watched line after the RAM writes of a cycle; way is -1 when it is not cached
+  function automatic void state_at(line_addr_t line, longint when, output bit cached,
+                                   output bit dirty, output int way, output int part);
+    line_event_t state;
+    state  = shadow.state_at(line, when);
+    cached = state.cached;
+    dirty  = state.dirty;
+    way    = state.way;
+    part   = state.part;
+  endfunction
+
+  // One recorded change of a watched line: its cycle and the way it is in after it, or -1
+  function automatic void event_at(line_addr_t line, int index, output longint when,
+                                   output int way);
+    when = shadow.watch_events[line][index].cycle;
+    way  = shadow.watch_events[line][index].cached ? shadow.watch_events[line][index].way : -1;
   endfunction
 
   // Follow the RAM writes
