@@ -132,6 +132,18 @@ function automatic void maint_slice_latency(int slice, int unsigned low, int uns
   cfg.latency_max = high;
 endfunction
 
+// Delay from the last write beat to B in every memory model; a negative low takes the latency
+function automatic void maint_b_delay(int low, int high);
+  g_slice[0].u_memory.cfg_b_delay_min = low;
+  g_slice[0].u_memory.cfg_b_delay_max = high;
+  g_slice[1].u_memory.cfg_b_delay_min = low;
+  g_slice[1].u_memory.cfg_b_delay_max = high;
+  g_slice[2].u_memory.cfg_b_delay_min = low;
+  g_slice[2].u_memory.cfg_b_delay_max = high;
+  g_slice[3].u_memory.cfg_b_delay_min = low;
+  g_slice[3].u_memory.cfg_b_delay_max = high;
+endfunction
+
 function automatic logic [ApbDataWidth-1:0] maint_word(logic [1:0] op, bit by_range, int part);
   /* verilator no_inline_task */
   return ApbDataWidth'(op) | (ApbDataWidth'(by_range) << 2) | (ApbDataWidth'(part) << 4);
@@ -2076,13 +2088,37 @@ task automatic maint_perf_throughput(line_addr_t lines[$]);
   maint_expect_status(MaintIrqDone, MaintIrqErr, "flush under hit traffic");
 endtask
 
-// Target: other partitions' hit throughput during a flush of four dirty ways, on several draws
-// of the hit lines. Each draw has its own lines and its own random reads.
+// Target: other partitions' hit throughput during a flush of four dirty ways in every set, on
+// several draws of the hit lines. Each draw has its own lines and its own random reads.
 
 localparam int MaintShareLines = 2048;
 localparam int MaintShareWindow = 3000;
 localparam int MaintShareOutstanding = 48;
 localparam int MaintShareTag = 400;
+localparam int MaintShareLatency = 60;
+localparam int MaintShareBDelay = 30;
+localparam real MaintShareTarget = 0.75;
+
+// Reads outstanding on the ports while the flag is set
+bit maint_share_sampling = 1'b0;
+longint maint_share_samples;
+longint maint_share_outstanding;
+int maint_share_peak[NumPorts];
+
+always @(posedge clk) begin
+  if (maint_share_sampling) begin
+    int now[NumPorts];
+    now[0] = g_port[0].u_master.rd_outstanding;
+    now[1] = g_port[1].u_master.rd_outstanding;
+    now[2] = g_port[2].u_master.rd_outstanding;
+    now[3] = g_port[3].u_master.rd_outstanding;
+    maint_share_samples++;
+    for (int p = 0; p < NumPorts; p++) begin
+      maint_share_outstanding += now[p];
+      if (now[p] > maint_share_peak[p]) maint_share_peak[p] = now[p];
+    end
+  end
+end
 
 // Uniform random single-beat reads of a list of lines from one port while the flag is set
 task automatic maint_read_stream(int port, line_addr_t lines[$]);
@@ -2113,17 +2149,33 @@ task automatic maint_share_flush(output real rate, output longint span);
   longint accept;
   longint lines_start;
   longint lines_end;
+  maint_share_samples = 0;
+  maint_share_outstanding = 0;
+  maint_share_peak = '{default: 0};
+  maint_share_sampling = 1'b1;
   maint_start(maint_word(MaintFlush, 1'b0, MaintPart), accept);
   lines_start = lines_done();
   do begin
     reg_read(RegIrqStatus, status);
   end while (!status[2] && cycle - accept < 400000);
   lines_end = lines_done();
+  maint_share_sampling = 1'b0;
   span = u_apb.last_complete_cycle - accept;
   rate = real'(lines_end - lines_start) / real'(span);
   check(status[2] && !status[3], $sformatf("flush under reads done without error, IRQ_STATUS %h",
                                           status));
   reg_write(RegIrqStatus, status & (MaintIrqDone | MaintIrqErr | MaintIrqWbErr));
+endtask
+
+// Invalidate the lines of a partition on a quiet cache
+task automatic maint_share_clear(int part);
+  longint accept;
+  longint done;
+  maint_start(maint_word(MaintInvalidate, 1'b0, part), accept);
+  maint_wait_irq(100000, done);
+  maint_expect_status(MaintIrqDone, MaintIrqErr, "invalidate of the previous hit lines");
+  check(u_cache_probe.owned_count(part) == 0, $sformatf(
+        "the invalidate left %0d lines of partition %0d", u_cache_probe.owned_count(part), part));
 endtask
 
 task automatic test_maint_hit_share();
@@ -2134,7 +2186,8 @@ task automatic test_maint_hit_share();
   int draws;
   int below;
   real lowest;
-  if (!$value$plusargs("draws=%d", draws)) draws = 4;
+  real total;
+  if (!$value$plusargs("draws=%d", draws)) draws = 8;
   masks = '1;
   masks[0] = 16'hFFF0;
   masks[MaintPart] = 16'h000F;
@@ -2142,18 +2195,21 @@ task automatic test_maint_hit_share();
   masks[MaintEmpty] = '0;
   maint_begin(masks);
   masters_timing(0, 100, 0);
-
-  // Set the write response delay. Every read of the test hits, so the memory model's latency is
-  // spent only between the last write beat and B.
-  memory_latency(30, 30);
+  memory_latency(MaintShareLatency, MaintShareLatency);
+  maint_b_delay(MaintShareBDelay, MaintShareBDelay);
   for (int p = 0; p < NumPorts; p++) begin
     `LND_PORT(p, cfg_max_rd = MaintShareOutstanding)
   end
   for (int set = 0; set < SetsPerSlice; set++) begin
     maint_add_lines(dirty_set, dirty_parts, dirty_writes, set, 300, MaintPart | MaintStash, 4, 4);
   end
+  $display(
+      "perf: %0d sets, partition %0d in ways 0-3 with %0d dirty lines, %0d hit lines of partition %0d, %0d reads outstanding per port, memory latency %0d, B %0d cycles after the write data",
+      NumSlices * SetsPerSlice, MaintPart, dirty_set.size(), MaintShareLines, MaintOther,
+      MaintShareOutstanding, MaintShareLatency, MaintShareBDelay);
   below  = 0;
   lowest = 1.0;
+  total  = 0.0;
 
   for (int draw = 0; draw < draws; draw++) begin
     line_addr_t hit_lines[$];
@@ -2163,11 +2219,16 @@ task automatic test_maint_hit_share();
     int places[$];
     int per_slice[NumSlices];
     int unsigned reads_before;
+    longint draw_start;
     real before_rate;
     real flush_rate;
     real after_rate;
     real share;
     longint span;
+    draw_start = cycle;
+
+    // Drop the previous draw's hit lines, so that the partition holds only this draw's
+    if (draw > 0) maint_share_clear(MaintOther);
 
     // Draw the hit lines, one in each of 2048 sets chosen at random
     for (int place = 0; place < NumSlices * SetsPerSlice; place++) places.push_back(place);
@@ -2191,6 +2252,9 @@ task automatic test_maint_hit_share();
           "draw %0d: all %0d lines of the flushed partition dirty, %0d are", draw, dirty_set.size(),
           found.size()));
     maint_issue(hit_lines, hit_parts, hit_writes);
+    check(u_cache_probe.owned_count(MaintOther) == MaintShareLines, $sformatf(
+          "draw %0d: partition %0d owns its %0d hit lines and no other, %0d", draw, MaintOther,
+          MaintShareLines, u_cache_probe.owned_count(MaintOther)));
     $display("perf: draw %0d: %0d hit lines, %0d %0d %0d %0d by slice", draw, hit_lines.size(),
              per_slice[0], per_slice[1], per_slice[2], per_slice[3]);
 
@@ -2212,18 +2276,31 @@ task automatic test_maint_hit_share();
     join
     share = flush_rate / ((before_rate + after_rate) / 2.0);
     $display(
-        "perf: draw %0d: %0.3f lines per cycle before, %0.3f after, %0.3f during the %0d-cycle flush, share %0.4f (target 0.75)",
-        draw, before_rate, after_rate, flush_rate, span, share);
+        "perf: draw %0d: %0.3f lines per cycle before, %0.3f after, %0.3f during the flush of %0d cycles, share %0.4f (target %0.2f)",
+        draw, before_rate, after_rate, flush_rate, span, share, MaintShareTarget);
+    $display(
+        "perf: draw %0d: %0.1f reads outstanding per port on average during the flush, at most %0d %0d %0d %0d",
+        draw, real'(maint_share_outstanding) / real'(NumPorts * maint_share_samples),
+        maint_share_peak[0], maint_share_peak[1], maint_share_peak[2], maint_share_peak[3]);
     check(dram_ar_total == reads_before, $sformatf(
           "draw %0d: every read hit, %0d DRAM reads", draw, dram_ar_total - reads_before));
+    for (int p = 0; p < NumPorts; p++) begin
+      check(maint_share_peak[p] == MaintShareOutstanding, $sformatf(
+            "draw %0d: port %0d reached %0d reads outstanding during the flush, at most %0d", draw,
+            p, MaintShareOutstanding, maint_share_peak[p]));
+    end
     check(u_cache_probe.owned_count(MaintPart) == 0, $sformatf(
           "draw %0d: the flush left no line of the partition", draw));
-    check(share >= 0.75, $sformatf("draw %0d: hit share %0.4f during a flush, at least 0.75", draw,
-                                   share));
-    if (share < 0.75) below++;
+    check(share >= MaintShareTarget, $sformatf(
+          "draw %0d: hit share %0.4f during a flush, at least %0.2f", draw, share,
+          MaintShareTarget));
+    if (share < MaintShareTarget) below++;
     if (share < lowest) lowest = share;
+    total += share;
+    progress($sformatf("maint_hit_share: draw %0d took %0d cycles", draw, cycle - draw_start));
   end
-  $display("perf: %0d draws, lowest share %0.4f, %0d below 0.75", draws, lowest, below);
+  $display("perf: %0d draws, lowest share %0.4f, mean %0.4f, %0d below %0.2f", draws, lowest,
+           total / real'(draws), below, MaintShareTarget);
   progress("maint_hit_share: done");
 endtask
 
@@ -2242,6 +2319,6 @@ task automatic run_maint_test(string name, output bit found);
     "maint_reset": test_maint_reset();
     "maint_perf": test_maint_perf();
     "maint_hit_share": test_maint_hit_share();
-    default: found = 1'b0;
+    default: run_walk_test(name, found);
   endcase
 endtask
