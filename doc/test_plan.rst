@@ -205,8 +205,26 @@ allocation. The testbench, its plusargs and the details of most tests are in
      - The flush targets at 1024 sets and other partitions' hit throughput
        during a flush
    * - ``top_maint_hit_share``
-     - Other partitions' hit share during a flush of four dirty ways, on four
-       draws of the hit lines
+     - Other partitions' hit share during a flush of four dirty ways in every
+       set at 1,024 sets, on eight draws of the hit lines, each at least 0.75
+       of the rate without the flush (share and flush time printed)
+   * - ``top_walk_traffic``, ``top_walk_traffic_2``, ``top_walk_traffic_3``
+     - Clean, invalidate and both of a partition with six dirty ways in every
+       set, while every port writes whole and partial lines, reads and
+       consume-once reads those lines and brings new lines into the same sets.
+       At done every line of the scope that was dirty when the command was
+       accepted is in DRAM with that data or newer, and the removed lines read
+       back from DRAM
+   * - ``top_walk_slow_b``, ``top_walk_slow_b_2``
+     - The same with B 400 to 900 cycles after the write data, so that the
+       eviction buffers stay nearly full and the walks wait for entries
+   * - ``top_walk_shrink``, ``top_walk_shrink_2``
+     - A commit with reclaim that takes ways 4-7 from the partition while a
+       flush or a clean of it walks under that traffic, and the reclaim walk
+       that follows under the same writes
+   * - ``top_walk_refill``, ``top_walk_refill_2``
+     - Misses of the walked partition and of another one with the same four
+       ways, which allocate into the ways that an invalidate or flush empties
    * - ``top_prefill``, ``top_prefill_queue``, ``top_prefill_rate``,
        ``top_prefill_error``, ``top_prefill_reclaim``,
        ``top_prefill_first_cycles``, ``top_prefill_first_cycles_1024``
@@ -244,13 +262,14 @@ Requirements and their tests
    * - When a flush completes, no line of the partition that was dirty at
        its start remains dirty
      - ``top_maint_ops``, ``top_maint_traffic``, ``top_maint_shrink``,
-       ``top_cover_commit_walk``, ``top_maint_evict_race``
+       ``top_cover_commit_walk``, ``top_maint_evict_race``, the
+       ``top_walk`` tests
    * - Every request observes a single epoch
      - The epoch proof, ``lnd_port_chk``, the mask probe of
        ``lnd_top_probes``, ``top_epoch``, ``top_commit_traffic``
    * - A commit that shrinks a mask while a flush of that partition is
        mid-walk
-     - ``top_maint_shrink``, ``top_cover_commit_walk``
+     - ``top_maint_shrink``, ``top_cover_commit_walk``, ``top_walk_shrink``
    * - A read of a line in the eviction buffer while another port writes it
      - ``top_evict_race``, ``top_cover_evict_copy``
    * - A consume-once read racing a partial write merged from another port
@@ -266,7 +285,8 @@ Requirements and their tests
    * - Read-hit latency, lookups per cycle, commit stall, flush time and hit
        throughput during a flush
      - ``top_latency``, ``top_throughput``, ``top_commit_traffic``,
-       ``top_maint_perf``, with the figures in the README
+       ``top_maint_perf``, ``top_maint_hit_share``, with the figures in the
+       README
 
 Maintenance, prefill, errors and counters
 -----------------------------------------

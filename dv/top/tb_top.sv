@@ -1137,6 +1137,7 @@ module tb_top #(
 
   // Tests
   `include "tb_top_maint_tests.svh"
+  `include "tb_top_walk_tests.svh"
   `include "tb_top_stash_tests.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_spec_tests.svh"
