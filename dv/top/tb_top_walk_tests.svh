@@ -634,6 +634,18 @@ task automatic walk_round(string what, logic [1:0] op, int variant, int tag);
   walk_clear(MaintPart);
   walk_clear(MaintOther);
   walk_clear(MaintThird);
+
+  // With every line out of the cache, DRAM holds the last write of each
+  wait_quiet();
+  stray = 0;
+  foreach (walk_lines[index]) begin
+    if (maint_dram_mismatch(walk_lines[index]) != 0) begin
+      stray++;
+      walk_note($sformatf("%s: line %h differs in DRAM from its last write after the flushes",
+                          what, walk_lines[index]));
+    end
+  end
+  check(stray == 0, $sformatf("%s: %0d lines differ in DRAM from their last write", what, stray));
   progress(what);
 endtask
 
