@@ -97,8 +97,12 @@ function automatic walk_state_t walk_state_at(line_addr_t line, longint when);
 endfunction
 
 function automatic int walk_set(line_addr_t line);
+  /* verilator no_inline_task */
   return int'((line >> 2) % SetsPerSlice);
 endfunction
+
+// Partitions that a round fills
+localparam int WalkParts[3] = '{MaintPart, MaintOther, MaintThird};
 
 // Lines of one kind in one set of every slice
 function automatic void walk_add(int set, int tag, int count, int kind, int consumable);
@@ -453,8 +457,32 @@ task automatic walk_read_back(string what, longint start, bit removed[line_addr_
   check(cached == 0, $sformatf("%s: %0d removed lines read back from the cache", what, cached));
 endtask
 
-// One command on lines set up in every set, under traffic on those lines
+// One command on lines set up in every set, under traffic on those lines. One server process runs
+// the rounds, so that the tests share a single copy of them.
+string walk_round_what;
+logic [1:0] walk_round_op;
+int walk_round_variant;
+int walk_round_tag;
+bit walk_round_busy = 1'b0;
+
+initial begin
+  forever begin
+    wait (walk_round_busy);
+    walk_round_run(walk_round_what, walk_round_op, walk_round_variant, walk_round_tag);
+    walk_round_busy = 1'b0;
+  end
+end
+
 task automatic walk_round(string what, logic [1:0] op, int variant, int tag);
+  walk_round_what    = what;
+  walk_round_op      = op;
+  walk_round_variant = variant;
+  walk_round_tag     = tag;
+  walk_round_busy    = 1'b1;
+  wait (!walk_round_busy);
+endtask
+
+task automatic walk_round_run(string what, logic [1:0] op, int variant, int tag);
   part_masks_t masks;
   line_addr_t setup_lines[$];
   int setup_parts[$];
@@ -631,9 +659,7 @@ task automatic walk_round(string what, logic [1:0] op, int variant, int tag);
     end
   end
   u_cache_probe.unwatch_all();
-  walk_clear(MaintPart);
-  walk_clear(MaintOther);
-  walk_clear(MaintThird);
+  for (int index = 0; index < 3; index++) walk_clear(WalkParts[index]);
 
   // With every line out of the cache, DRAM holds the last write of each
   wait_quiet();
@@ -665,6 +691,7 @@ task automatic walk_begin(way_mask_t walked, way_mask_t third);
 endtask
 
 function automatic walk_shape_t walk_default_shape();
+  /* verilator no_inline_task */
   walk_shape_t shape;
   shape.own_pct = 60;
   shape.new_pct = 20;
