@@ -157,8 +157,8 @@ make target named in its row.
 | Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 62.4%, 65.3%, 136.4% and 135.9% of the mean, worst address wait 422 cycles (`top_fairness`) | `make test` |
 | Worst read time of a port whose set two other ports keep busy, AR handshake to last R beat, eight patterns | at most 256 cycles (the test's own bound) | 23 cycles (`top_set_contention`) | `make test` |
 | Time that six more merged writes per MSHR add to the worst read replay, all 32 MSHRs of a slice | reported | 160 cycles (530 against 370 from AR to first R) (`top_replay_wait`) | `make test` |
-| Worst setup slack of the whole block at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | -0.9 ps, total negative slack -3.3 ps, layout estimate +1 ps (1,140,379 cells, 1,000 RAM macros, see known issues) | `make synth` |
-| Worst setup slack of one slice at 1024 sets, same conditions, with the link times of `syn/lnd_slice.sdc` on every input and output | at least 0 | +90.8 ps, total negative slack 0, layout estimate -44 ps (194,555 cells, see known issues) | `make synth SYNTH_TOP=lnd_slice` |
+| Worst setup slack of the whole block at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | -30.8 ps, total negative slack -532.6 ps, layout estimate +16 ps (1,192,179 cells, 1,000 RAM macros, see known issues) | `make synth` |
+| Worst setup slack of one slice at 1024 sets, same conditions, with the link times of `syn/lnd_slice.sdc` on every input and output | at least 0 | +87.8 ps, total negative slack 0, layout estimate -40 ps (208,627 cells, see known issues) | `make synth SYNTH_TOP=lnd_slice` |
 | Worst setup slack of the crossbar, same conditions and link times | at least 0 | -229.0 ps, layout estimate -64 ps (251,063 cells, see known issues) | `make synth SYNTH_TOP=lnd_xbar SYNTH_PARAMS=` |
 | Worst setup slack of one port, same conditions and link times | at least 0 | -69.1 ps, layout estimate +13 ps (31,480 cells, see known issues) | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
 
@@ -171,21 +171,22 @@ delay and the receiving unit's input delay add up to one period, with the
 split taken from the worst paths of each link in a synthesis of the whole
 block with its unit borders kept (`make pnr-links`). Each unit was laid out
 once on the RTL of this release by its own target (`make pnr-<unit>
-PNR_THREADS=4`), one after another on a shared 8-core machine, and the
+PNR_THREADS=4`), one after another on an 8-core machine that ran simulations
+at the same time, and the
 routed netlist of every unit was proved equal to its RTL by the equivalence
 checker, with the macros compared at their pins. Every unit routed every net
 with no router DRC violation.
 
 | Unit | Cells | Macros | Area (um²) | Utilization | WC setup / hold | BC setup / hold | Flow time | Equivalence |
 |---|---|---|---|---|---|---|---|---|
-| Partition control with engines | 12,898 | 0 | 1,711 | 45.4% | +206.8 / +43.2 ps | +746.2 / +34.6 ps | 0.6 min | proved, 5 s |
-| Port | 38,977 | 4 | 6,455 | 43.1% | +277.8 / +58.0 ps | +368.4 / +31.8 ps | 1.2 min | proved, 11 s |
-| Crossbar | 311,102 | 96 | 50,763 | 44.4% | +71.0 / +29.6 ps | +326.0 / +33.2 ps | 13.7 min | proved, 173 s |
-| Slice, 16 sets | 269,729 | 110 | 44,608 | 43.0% | +154.1 / +37.9 ps | +236.7 / +14.2 ps | 6.4 min | proved, 80 s |
+| Partition control with engines | 12,898 | 0 | 1,711 | 45.4% | +206.8 / +43.2 ps | +746.2 / +34.6 ps | 1.0 min | proved, 14 s |
+| Port | 38,977 | 4 | 6,455 | 43.1% | +277.8 / +58.0 ps | +368.4 / +31.8 ps | 2.9 min | proved, 40 s |
+| Crossbar | 311,102 | 96 | 50,763 | 44.4% | +71.0 / +29.6 ps | +326.0 / +33.2 ps | 11.8 min | proved, 50 s |
+| Slice, 16 sets | 276,619 | 110 | 46,191 | 42.8% | +184.8 / +36.4 ps | +255.4 / +19.1 ps | 5.3 min | proved, 85 s |
 
 The gate-level steps (`make pnr-gate-reset pnr-gate-random PNR_THREADS=4`)
-synthesized the whole block at 16 sets (1,261,193 cells, +96.9 ps with ideal
-clocks). Started from unknown values, the netlist left reset with every AXI
+synthesized the whole block at 16 sets (1,306,178 cells, -24.1 ps with ideal
+clocks, which the gate-level tests do not need). Started from unknown values, the netlist left reset with every AXI
 valid and ready signal of the slave and master ports, PREADY, PSLVERR and the
 interrupt known in all 130 cycles checked from two cycles into reset
 (`tb_gate_reset`, 3 checks passed). The top-level `random` test with 40
@@ -236,36 +237,25 @@ below are open.
 Targets missed or not fully shown:
 
 - The whole block synthesized at 1024 sets (`make synth`) misses 2.604 ns
-  by 0.9 ps with ideal clocks (total negative slack 3.3 ps), on the search
+  by 30.8 ps with ideal clocks (total negative slack 532.6 ps), on the search
   for a free entry in the reorder buffer of port 3 (`valid_q` to `next_q` of
-  `lnd_port_order`). Its layout estimate meets the clock by 1 ps. The port
-  is unchanged, and the block without the slice's set copies and partial
-  write rule meets the clock by 52.5 ps. Synthesis draws the cells of the
-  flat block anew after a change of its logic anywhere, and the port's
-  reorder paths then land within about 50 ps of the clock: a variant of the
-  slice change without a reset on its set copies gave -50.0 ps on another
-  path of the same reorder buffer. Repeated runs of one RTL give the same
-  netlist.
-- Other partitions' hit share during a flush of four dirty ways is 0.7473,
-  0.7499, 0.7653 and 0.7499 on the four draws of `top_maint_hit_share`,
-  against at least 0.75 (the test is listed as known to fail). The walker
-  reads one dirty line per slot and takes its guaranteed slot in four. When
-  hits alone fill the busiest slice's pipeline, as in this test, the ports
-  keep exactly three slots in four there, and the other slices follow its
-  pace, so the share sits on 0.75 and some draws fall just below. A walker
-  slot was confirmed to read its line in its own data-array cycle, so
-  write-backs take no bank cycles of the hits. Meeting the figure with
-  margin needs write-back reads outside the pipeline slots or a walker share
-  below one slot in four, which the requirements do not allow.
+  `lnd_port_order`), whose unbuffered nets of 67, 39 and 36 loads take about
+  870 ps of the path. Its layout estimate meets the clock by 16 ps, and the
+  port's own layout meets it by 277.8 ps. The port is unchanged since a run
+  that missed by 0.9 ps, and two attempts in the slice before that did not
+  take the reorder paths off the edge. Synthesis draws the cells of the flat
+  block anew after a change of its logic anywhere, and the port's reorder
+  paths then land within about 50 ps of the clock. Repeated runs of one RTL
+  give the same netlist.
 - Synthesized alone with the link times of its constraints, the crossbar
   misses its 745 ps request link by 229.0 ps (layout estimate -64 ps), on
   the queue bypass from the link register through a net of 124 loads, and
   the port misses by 69.1 ps on three bits of its burst splitter fed from
-  the crossbar's ready. The slice's layout estimate misses by 44 ps on its
+  the crossbar's ready. The slice's layout estimate misses by 40 ps on its
   corrected-error flag output, which has 320 ps of its link. Each unit's
   layout meets these paths.
 - The layout was made unit by unit, because the whole block at 16 sets has
-  1.26 million cells. The wires between units and a block-level clock tree
+  1.31 million cells. The wires between units and a block-level clock tree
   are not timed. The units' ports are timed against the clock at each unit's
   median flip-flop, which assumes that the block's tree gives the partners a
   latency close to it. The link times come from a synthesis with the unit
