@@ -304,8 +304,9 @@ requirements. These findings held.
        is free, while S0 holds the set. While sets are dirty the walker waits
        for a few free entries and an empty lane before a first visit, so it
        spends about one slot per set.
-     - Top tests ``top_maint_hit_share`` (four draws) and
-       ``top_maint_perf``; slice tests ``hits_under_walk`` and
+     - Top tests ``top_maint_hit_share`` (eight draws), ``top_maint_perf``
+       and ``top_walk_traffic``, ``top_walk_slow_b``, ``top_walk_shrink`` and
+       ``top_walk_refill``; the walk protocol model; slice tests ``hits_under_walk`` and
        ``walk_under_writebacks``; data array tests ``data_array_16`` and
        ``data_array_1024``; eviction buffer tests ``evict_slice0``,
        ``evict_slice1`` and ``evict_slice3``
