@@ -213,6 +213,14 @@ Installs, replays and prefill are not offered, because they go ahead of every
 port by design and their number is bounded by the MSHRs and the prefill
 queue, not by the arbiter. The walker may offer a slot in any set.
 
+The harness drives the candidates as the arbiter sees them, after the holds
+of the read-out lane, and keeps the walker's offer and the followed request
+offered until they are granted. The proofs therefore assume that no read-out
+hold withdraws them, and they do not cover the end of an urgent turn that
+such a hold causes. The checker assertions of the same bounds restart their
+counts when a hold withdraws the candidate. :doc:`interface` (Progress under
+load) states what a read-out adds.
+
 The arbiter makes a port queue urgent once it has waited 4 cycles with credit,
 one queue at a time and in turn, as the slice notes describe. Two proofs bound
 the wait from the request's offer to its issue:

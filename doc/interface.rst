@@ -604,11 +604,24 @@ Every line request completes. Each slice takes the line requests of its four
 input queues in turn among those that can issue. A queue whose request has
 waited four cycles with response credit becomes urgent, one queue at a time:
 the other ports' requests to its set and their writes to its bank are held
-back until it issues. With no install, replay or prefill waiting in the slice,
-a port request with response credit therefore issues within 44 cycles,
-whatever the other ports send. A request refused because
-no MSHR or eviction buffer entry is free keeps the next one that frees for
-itself, so the other ports cannot take every free entry ahead of it. A port
+back until it issues. With no install, replay or prefill waiting in the slice
+and no maintenance read-out in progress, a port request with response credit
+therefore issues within 44 cycles, whatever the other ports send.
+
+A clean or invalidate command reads the further dirty lines of a set out of
+the data array after the walk slot of that set (see :doc:`slice`, Read-out
+lane), and these read-outs add to the bound in two ways. A request to the set
+being read out is held from the cycle its walk slot reaches S2 until the last
+line of the set is read, for at most 15 cycles per line read out plus 2, which
+is 227 cycles for the 15 lines a walk slot can hand over. A line that has
+waited 8 cycles to be read stops every slot of the slice for at most 7 cycles,
+at most once per line, and every waiting request waits that much longer. A request held back during its port's urgent turn loses the
+turn, and the port becomes urgent again only after the other waiting ports
+have had theirs.
+
+A request refused because no MSHR or eviction buffer entry is free keeps the
+next one that frees for itself, so the other ports cannot take every free
+entry ahead of it. A port
 that holds RREADY low delays only its own reads: once its response queues in
 the slices fill, the lines that other ports' misses brought in are still
 answered and their MSHRs freed.

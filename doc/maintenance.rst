@@ -249,7 +249,10 @@ writes back several lines, so the read-out lane and the eviction buffer set
 the rate. With four dirty ways in every set, hits on all four ports and a
 30-cycle write response, a flush of 1,024 sets per slice takes about 10,300
 cycles, ten cycles a set, because each first visit waits for the lane to
-empty after the set before (``top_maint_hit_share``).
+empty after the set before (``top_maint_hit_share``). Port requests to the set
+in the lane wait until it is read out, and a line that waits long to be read
+stops every slot for a few cycles. :doc:`interface` (Progress under load)
+bounds both.
 
 Verification
 ------------

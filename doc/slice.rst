@@ -80,9 +80,9 @@ Installs, replays, prefill and an urgent walker still go first. The set of the
 urgent queue is registered, so the compare sits beside the other set compares
 at S0. The bounds this gives are proved in :doc:`formal` (Port slot). The
 holds of the read-out lane (see Read-out lane) act on the candidates before
-the arbiter, so a candidate they hold is not offered and does not count as
-waiting. A set stays held for a few cycles after its walk slot, and every
-set only after a read-out has waited 8 cycles.
+the arbiter, so a candidate they hold is not offered. Its port's wait count
+stands still, and an urgent turn of that port ends, so the port becomes
+urgent again only after the other waiting ports.
 
 The set compares at S0 read copies of the S1 and S2 sets that are kept for
 them alone. The MSHR and eviction buffer lookups, the state write and the
@@ -439,10 +439,24 @@ when no further entry is free. The walker paces its first visits to find the
 lane empty (see the maintenance note).
 
 A way that has waited 8 cycles keeps S0 from issuing any slot until it is read
-out, so that the accesses, line transfers and error reports that hold it
-drain. Under random traffic this hold is rare, because an access meets the
-bank of the way one cycle in four. While S0 holds a set or every set, the
-requests it holds wait longer than the bounds of the arbiter proofs.
+out (a stop), so that the accesses, line transfers and error reports that hold
+it drain. Under random traffic a stop is rare, because an access meets the
+bank of the way one cycle in four.
+
+The stop bounds every hold of the lane. The lane chooses its first way in the
+cycle after the walk slot's S2 and may read it out in the cycle after that, and
+it chooses each next way in the cycle of a read-out. Take C as the first
+cycle in which a way is the choice. If it is not read out, S0 stops from
+C + 8. The last slot issued before the stop is in S3 at C + 10, reports a
+data error from S5 at C + 12 and writes at S6 at C + 13. The report queue
+passes on a report at C + 13, and no read-out has been in flight since C + 3,
+so every condition of a read-out holds at C + 14. A way is therefore read out within 15 cycles of
+its choice, a stop lasts at most 7 cycles, and each way stops S0 at most once,
+because its wait count clears only at its read-out. A set with n ways to read
+out is held at S0 for at most 15n + 2 cycles, counting the walk slot's S2
+cycle, and for n + 2 when no way waits. :doc:`interface` (Progress under load)
+gives what this adds to a port request's wait. The arbiter proofs count no
+cycle in which a hold withdraws the candidate.
 
 Prefill slots
 -------------
@@ -683,7 +697,9 @@ Checkers
        cleared exactly on the lines written back, no grant to a set with a
        line to read out or whose walk slot in S2 hands lines over, and each
        read-out of a handed-over way in a bank that no other access uses,
-       with the eviction buffer's line port free
+       with the eviction buffer's line port free. The lane's hold of a set and
+       each stop within the bounds of Read-out lane, no slot issued in a
+       stop, and at most one stop per way
    * - ``lnd_mshr_chk``
      - One MSHR per line outside Ack, the free count, updates only to
        entries in a fitting phase, no merge or second install after the

@@ -117,7 +117,9 @@ bind lnd_tag_pipe lnd_tag_pipe_chk #(
     .out_way             (tag_data_out_way),
     .evict_s3            (pipe_s3_evict),
     .evict_data_valid_s6 (u_data.evict_valid_s6_q),
-    .out_data_valid      (out_data_valid)
+    .out_data_valid      (out_data_valid),
+    .out_hold_valid      (out_hold_valid),
+    .out_hold_all        (out_hold_all)
 );
 
 bind lnd_mshr lnd_mshr_chk u_lnd_mshr_chk (

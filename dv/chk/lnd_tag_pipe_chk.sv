@@ -86,7 +86,9 @@ module lnd_tag_pipe_chk
     input way_idx_t                                          out_way,
     input logic                                              evict_s3,
     input logic                                              evict_data_valid_s6,
-    input logic                                              out_data_valid
+    input logic                                              out_data_valid,
+    input logic                                              out_hold_valid,
+    input logic                                              out_hold_all
 );
 
   // Slot bounds proved on the arbiter, counted in cycles an offer waits without a grant
@@ -94,6 +96,12 @@ module lnd_tag_pipe_chk
   localparam int PortBound = 13;
   localparam int ContendedBound = 43;
   localparam int WaitWidth = 6;
+
+  // Read-out lane bounds in cycles
+  localparam int OutWayBound = 15;
+  localparam int OutHoldExtra = 2;
+  localparam int OutStopBound = 7;
+  localparam int OutCountWidth = 9;
 
   logic alloc_s2;
   logic [NumPorts-1:0] waiting_q;
@@ -286,6 +294,68 @@ module lnd_tag_pipe_chk
   else $error("lnd_tag_pipe: read-out while its bank or the eviction buffer port is in use");
   assert property (@(posedge clk) disable iff (!rst_n) !(evict_data_valid_s6 && out_data_valid))
   else $error("lnd_tag_pipe: read-out line and pipeline line into the eviction buffer at once");
+
+  // Count the lane's hold of a set from its walk slot in S2, and its stops
+  logic [OutCountWidth-1:0] out_hold_cycles_q;
+  logic [OutCountWidth-1:0] out_hold_limit_q;
+  logic [OutCountWidth-1:0] out_stop_cycles_q;
+  logic [OutCountWidth-1:0] out_stops_q;
+  logic [OutCountWidth-1:0] out_ways_q;
+  logic out_hold_all_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_hold_cycles_q <= '0;
+      out_hold_limit_q <= '0;
+      out_stops_q <= '0;
+      out_ways_q <= '0;
+    end else if (out_push_s2) begin
+      out_hold_cycles_q <= OutCountWidth'(1);
+      out_hold_limit_q <= OutCountWidth'(OutWayBound * $countones(out_ways_s2) + OutHoldExtra);
+      out_stops_q <= '0;
+      out_ways_q <= OutCountWidth'($countones(out_ways_s2));
+    end else if (out_hold_valid) begin
+      if (out_hold_cycles_q != '1) begin
+        out_hold_cycles_q <= out_hold_cycles_q + 1'b1;
+      end
+      if (out_hold_all && !out_hold_all_q && (out_stops_q != '1)) begin
+        out_stops_q <= out_stops_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_hold_all_q <= 1'b0;
+      out_stop_cycles_q <= '0;
+    end else begin
+      out_hold_all_q <= out_hold_all;
+      if (!out_hold_all) begin
+        out_stop_cycles_q <= '0;
+      end else if (out_stop_cycles_q != '1) begin
+        out_stop_cycles_q <= out_stop_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  // Set held within its bound
+  assert property (@(posedge clk) disable iff (!rst_n) out_hold_valid |->
+      (out_hold_cycles_q < out_hold_limit_q))
+  else
+    $error(
+        "lnd_tag_pipe: read-out lane held its set %0d cycles for %0d ways",
+        out_hold_cycles_q + 1'b1,
+        out_ways_q
+    );
+
+  // Short stops, at most one per way, with no slot issued
+  assert property (@(posedge clk) disable iff (!rst_n) out_hold_all |->
+      (out_stop_cycles_q < OutCountWidth'(OutStopBound)))
+  else $error("lnd_tag_pipe: S0 stopped for %0d cycles", out_stop_cycles_q + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) out_hold_all |-> (out_hold_valid && !issue_s0))
+  else $error("lnd_tag_pipe: S0 stop outside a read-out, or a slot issued in it");
+  assert property (@(posedge clk) disable iff (!rst_n) out_stops_q <= out_ways_q)
+  else $error("lnd_tag_pipe: %0d stops of S0 for %0d ways read out", out_stops_q, out_ways_q);
 
   // One prefill slot in flight, popped only by an accepted prefill slot
   assert property (@(posedge clk) disable iff (!rst_n) pf_take |-> (!prefill_s1 && !prefill_s2))
