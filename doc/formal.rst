@@ -71,6 +71,12 @@ on the copy and passes only if that proof reports FAIL. It is not part of CI.
      - k-induction, depth 20
      - ``smtbmc yices``
      - 34 s
+   * - ``lane/lane.sby``
+     - ``lnd_tag_pipe_readout``
+     - Full size, 16 sets
+     - k-induction, depth 20
+     - ``smtbmc yices``
+     - 10 s
 
 The times are those of one ``make formal`` run with ``FORMAL_JOBS=4``, which
 took 64 s in all on a machine heavily loaded by other work. An earlier run
@@ -81,7 +87,8 @@ faults f04 and f08 failed their proof in 5 s and 6 s. The times of
 ``slot/port.sby`` and ``slot/contended.sby`` are from a later ``make formal``
 run with ``FORMAL_JOBS=1`` on the arbiter with urgent ports, which passed
 every proof in 752 s on a shared machine. ``make formal-faults`` then
-caught all nine faults with one job, f09 in 8 s.
+caught all nine faults with one job, f09 in 8 s. The time of ``lane/lane.sby``
+is from a run of its own, and its fault f10 failed the proof in 4 s.
 
 Epoch commit
 ------------
@@ -268,6 +275,22 @@ other sets of the bank hold the bank at S3 (fault f09). Their reads and
 whole-granule writes to other sets of the bank are not held, because they
 never hold the bank beyond their own S3 cycle.
 
+Read-out lane
+-------------
+
+The harness holds the read-out lane of the tag pipeline and a model of the
+pipeline around it. S0 issues a slot in any cycle but a stop, and the S3
+access, the eviction line transfer, the S5 reports and the S6 write each come
+only from a slot issued the right number of cycles before. A walk slot hands
+over any set of ways but way 0 while the lane has room. The proof shows that
+the lane holds a set for at most 15 cycles per way handed over plus 2, that a
+stop of S0 lasts at most 7 cycles, and that a chosen way is read within 14
+cycles, with helper invariants on the wait count, the report room and the
+pick that make the induction close. Tightening either bound by one cycle
+gives a counterexample. The data array, the eviction buffer and the real
+pipeline are left out, and whether the slice reaches these bounds was not
+shown. Fault f10 (a wait limit of 15 cycles instead of 8) fails the proof.
+
 Checker assertions
 ------------------
 
@@ -297,6 +320,10 @@ Checker assertions
        fewer than 13 cycles if no other candidate is in its bank and fewer
        than 44 cycles otherwise. While a port is urgent, no other port is
        granted a request to its set or a partial write to its bank
+   * - Read-out lane
+     - ``lnd_tag_pipe_chk``: the lane holds its set for at most 15 cycles per
+       way plus 2, a stop of S0 lasts at most 7 cycles, at most one stop per
+       way, and no slot issues during a stop
 
 Planted faults
 --------------
