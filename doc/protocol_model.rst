@@ -227,8 +227,9 @@ Results
 The figures below were measured with ``dv/murphi/run.sh``, as ``make model``
 runs it, on an 8-core machine shared with other jobs at a load average of 6 to
 15. Every run used two verifier threads (``MODEL_THREADS=2``), and some ran
-next to other model runs, so the times are upper bounds. The walk runs used
-one verifier thread. Before the reductions
+next to other model runs, so the times are upper bounds. The walk runs are
+from one later run of ``MODEL_ONLY='walk*'`` with two verifier threads on six
+cores that nothing else used. Before the reductions
 of Stored states the message and pipeline models had 1,112,175 and 5,402,803
 states, and took 155 s with two threads and 348 s with one thread on the same
 machine at a load average of 3 to 7. If a run takes longer than five minutes
@@ -266,12 +267,12 @@ reductions, so the models explore the requests that the narrower replay rule
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 2 requests,
        9 start states for each of clean and invalidate of a partition
      - 4,976,135
-     - 262 s
+     - 145 s
      - No error, every cover point reached
    * - Walk (``walk_range``)
      - The same, for clean and invalidate of a range and for a reclaim
      - 3,978,229
-     - 323 s
+     - 111 s
      - No error, every cover point reached
 
 Every copy with a rule switched off found its counterexample.
@@ -337,44 +338,44 @@ Every copy with a rule switched off found its counterexample.
      - 3 s
      - Counterexample found
    * - ``walk_no_writeback``
-     - 9,334
+     - 9,822
      - 1 s
      - Counterexample found
    * - ``walk_no_left``
-     - 159,467
-     - 4 s
+     - 166,951
+     - 2 s
      - Counterexample found
    * - ``walk_no_recheck_dirty``
-     - 2,037,849
-     - 81 s
+     - 2,036,129
+     - 36 s
      - Counterexample found
    * - ``walk_no_recheck_match``
-     - 2,209,146
-     - 91 s
+     - 2,239,739
+     - 39 s
      - Counterexample found
    * - ``walk_no_reserved``
-     - 186,191
-     - 5 s
+     - 190,932
+     - 3 s
      - Counterexample found
    * - ``walk_no_keep_resv``
-     - 34,737
+     - 34,957
      - 1 s
      - Counterexample found
    * - ``walk_no_drain_all``
-     - 488,514
-     - 14 s
+     - 481,953
+     - 7 s
      - Counterexample found
    * - ``walk_no_drain_retire``
-     - 2,653,317
-     - 85 s
+     - 2,670,594
+     - 41 s
      - Counterexample found
    * - ``walk_no_out_hold``
-     - 641,491
-     - 18 s
+     - 623,355
+     - 8 s
      - Counterexample found
    * - ``walk_no_out_drain``
-     - 304,692
-     - 8 s
+     - 316,481
+     - 5 s
      - Counterexample found
 
 Rules for the specification

@@ -149,8 +149,9 @@ make target named in its row.
 | Line lookups per cycle, uniform random single-beat hits on all four ports, no backpressure | at least 3.6 | 3.832 (`top_throughput`) | `make test` |
 | Longest address-handshake wait across 14 commits under hit traffic | at most 16 cycles | 4 cycles (`top_commit_traffic`) | `make test` |
 | Flush of one partition with every slice idle, 1024 sets, no dirty lines, command to done | at most 1,200 cycles | 1,034 cycles (`top_maint_perf`) | `make test` |
-| Flush of a partition of four dirty ways (16,384 write-backs), 1024 sets | at most 1,200 cycles plus the write-back drain | 19,043 cycles, of which 19,026 are the drain from the first AW to the last B (`top_maint_perf`) | `make test` |
-| Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 3.003 against 3.828 lines per cycle, 0.785 (`top_maint_perf`); on four draws of the hit lines 0.7473, 0.7499, 0.7653 and 0.7499, so the target is missed on three (`top_maint_hit_share`, known, see known issues) | `make test` |
+| Flush of a partition of four dirty ways (16,384 write-backs), 1024 sets | at most 1,200 cycles plus the write-back drain | 19,114 cycles, of which 19,097 are the drain from the first AW to the last B (`top_maint_perf`) | `make test` |
+| Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 3.515 against 3.828 lines per cycle, 0.918 (`top_maint_perf`) | `make test` |
+| The same with 2,048 hit lines, 48 reads outstanding per port, memory latency 60 cycles and B 30 cycles after the data, eight draws of the hit lines | at least 0.75 on every draw | 0.8512 to 0.8750, mean 0.8657, flushes of 10,242 to 10,416 cycles (`top_maint_hit_share`) | `make test` |
 | Write-back rate of a flush, 16 dirty lines per set, every slot taken, 60-cycle entry hold | reported | 0.492 lines per cycle per slice, against 0.516 that the eviction buffer retires (`maint_walk_rate`) | `make test` |
 | Prefill lines per cycle, memory latency 60 to 200 cycles | reported | 0.205 (0.415 at 60 cycles, 0.147 at 200) (`top_prefill_rate`) | `make test` |
 | Lines per cycle of ports 1 to 3 with random misses while port 0 holds RREADY low | reported | 0.666, against 0.651 without the hold (`top_rready_hold`) | `make test` |
@@ -195,8 +196,8 @@ the reference model and no error (8 checks passed).
 
 ## Verification results
 
-In the final `.ci/run`, `make coverage` measured 99.4% of the lines (1,337 of
-1,345) and 99.9% of the branches (847 of 848) of the cache's RTL, with 44
+In the final `.ci/run`, `make coverage` measured 99.4% of the lines (1,414 of
+1,422) and 99.8% of the branches (892 of 894) of the cache's RTL, with 44
 points excluded by four exclusions, and every one of the 67 cover points of
 the test plan was hit.
 Verilator counts lines in procedural code only, so continuous assignments are
@@ -209,25 +210,29 @@ tables.
 
 | Proof | Kind | Time |
 |---|---|---|
-| Epoch commit: masks change together, from the armed shadow set, on a commit only; every request carries the mask of its address handshake | unbounded (PDR) | 21 s |
-| MSHR hazards: one MSHR per line, no second allocation, no merge after the install slot, victim guard, every merged write acknowledged once, only ports without a read target hit a replaying line | k-induction, depth 14, and BMC | 116 s and 8 s |
-| Eviction buffer: no DRAM read before B, forwarded data, same-line AW order, no retirement during a copy | unbounded (PDR), four tasks | 2 to 21 s |
-| Crossbar input queue: every request delivered once, in order, whole, through issue, commit and rewind | bounded, depth 11 | 8 s |
+| Epoch commit: masks change together, from the armed shadow set, on a commit only; every request carries the mask of its address handshake | unbounded (PDR) | 13 s |
+| MSHR hazards: one MSHR per line, no second allocation, no merge after the install slot, victim guard, every merged write acknowledged once, only ports without a read target hit a replaying line | k-induction, depth 14, and BMC | 86 s and 6 s |
+| Eviction buffer: no DRAM read before B, forwarded data, same-line AW order, no retirement during a copy | unbounded (PDR), four tasks | 5 to 22 s |
+| Crossbar input queue: every request delivered once, in order, whole, through issue, commit and rewind | bounded, depth 11 | 5 s |
 | Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 10 s |
-| Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 2 s and 103 s |
-| Port request issued within 44 cycles while other ports send to its set and bank, other ports' partial writes held off its bank | k-induction, depth 20 | 12 s |
+| Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 2 s and 80 s |
+| Port request issued within 44 cycles while other ports send to its set and bank, other ports' partial writes held off its bank | k-induction, depth 20 | 11 s |
+| Read-out lane: a set held at most 15 cycles per line plus 2, a stop of every slot at most 7 cycles, a chosen line read within 14 | k-induction, depth 20 | 7 s |
 
 In the final `.ci/run`, `make mutants` killed 35 of the cache's 37 rows, and
 m18 and m35 survive and are proved equivalent (`dv/mutants/README.rst`).
-`make test` ran 166 tests of both blocks and the system test without a
-failure, and the one test listed as known to fail (`top_maint_hit_share`)
-failed as listed. `make coverage` ran 131 under Verilator without a failure.
+`make test` ran 185 tests of both blocks and the system test without a
+failure, and no test is listed as known to fail. `make coverage` ran 149
+under Verilator without a failure.
 
 The protocol models (`make model`) explore 819,788 states (message
-model), 2,852,238 states (pipeline model) and 3,868,617 and 3,978,229 states
-(walk model, by partition and by range) without error, in 149 s, 100 s,
-172 s and 156 s with two verifier threads. Each of the 21 copies with one
-rule left out found its counterexample in the same series of runs.
+model) and 2,852,238 states (pipeline model) without error, in 149 s and
+100 s with two verifier threads, and each of their 13 copies with one rule
+left out found its counterexample. These two were not run again after the
+read-out lane, which they do not model. The walk model, which holds the
+lane, explores 4,976,135 and 3,978,229 states (by partition and by range)
+without error in 145 s and 111 s with two threads, and each of its 10 copies
+with one rule left out finds its counterexample.
 
 ## Known issues
 
@@ -277,6 +282,24 @@ Weaknesses found and left open:
   the same request until it is granted unless it had a grant in the last
   three cycles, which rests on the input queue's rewind timing and is not
   proved (`doc/formal.rst`).
+- A maintenance command's read-out of a set's further dirty lines holds
+  requests to that set for up to 15 cycles per line plus 2 (227 cycles), and
+  a line that has waited 8 cycles for its bank stops every slot for up to 7
+  cycles. A request held back in its port's urgent turn loses the turn, and
+  its total wait in that case has no proved or checked bound. The lane's
+  bounds are proved on a model of the pipeline (`lane/lane.sby`), and the
+  tests come nowhere near them (two stops in the whole regression, the
+  longest 3 cycles).
+- Under hits a flush is paced by the read-out lane, which takes one set at a
+  time (about 10 cycles per set with four dirty ways), not by the eviction
+  buffer: the flush of `top_maint_hit_share` takes about 10,300 cycles. A
+  lane of two sets flushed in about 8,240 cycles but gave a lower share
+  (0.79 to 0.84) and missed the slice clock in its first form.
+- The walker's unit testbench models a pipeline that writes back one line
+  per slot, so the lane's path is tested only in the slice and top-level
+  tests and the walk model. The eviction buffer proof does not cover
+  reserved entries or the lane's allocation port. The slice test
+  `hits_under_walk` passes with 0.744 against its own bound of 0.74.
 - While a port is urgent, the partial writes of the other ports to its bank
   are held back even when they will miss and never hold the bank, because
   the arbiter sees the request's partial bit but not yet its hit.
@@ -385,27 +408,31 @@ per four DFI clocks, given for channel A and channel B.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sequential reads on all four ports, per-bank refresh | at least 85% | 98.7% and 98.7% (`dmc_perf_seq`) | `make test` |
-| Uniform random reads | at least 55% | 69.2% and 71.0% (`dmc_perf_random`) | `make test` |
-| Random reads and full-line writes, two to one | at least 45% | 59.6% and 60.4% (`dmc_perf_mix`) | `make test` |
+| Sequential reads on all four ports, per-bank refresh | at least 85% | 99.0% and 99.0% (`dmc_perf_seq`) | `make test` |
+| Uniform random reads | at least 55% | 68.8% and 70.5% (`dmc_perf_random`) | `make test` |
+| Random reads and full-line writes, two to one | at least 45% | 58.6% and 59.0% (`dmc_perf_mix`) | `make test` |
 | Unloaded read to an idle bank that meets no refresh of that bank, AR handshake to first R beat | at most 12 DFI clocks and 8 `aclk` cycles beyond RCD, RL, the burst and the PHY latency (92.1 ns here) | worst 83.3 ns (32 aclk cycles) of 32 reads, 5 reads that met a refresh left out (`dmc_perf_latency`) | `make test` |
-| Frequency switch, DFI clocks beyond the drain, the device's waits and the PHY handshake, every ordered pair of sets | at most 200 | 18 to 177 (`dmc_switch_pairs`) | `make test` |
-| One port alone streaming reads over both channels | reported | 11.93 GB/s, 69.9% and 69.9%, against the 12.3 GB/s of its R channel (`dmc_perf_one_port`) | `make test` |
-| Uniform random reads at the 3200 set | reported | 79.4% and 81.1% (`dmc_perf_slow`) | `make test` |
-| Partial-write streams with reads waiting, one half masked and both | reported | 58.2% and 52.5% of channel A, worst read wait 575 and 635 `aclk` cycles (`dmc_perf_partial`) | `make test` |
-| Sequential reads in all-bank refresh mode | reported | 99.4% and 99.4% (`dmc_perf_allbank`) | `make test` |
-| Lines per microsecond of three ports while the fourth holds RREADY low, against without the hold | reported | 209.0 against 243.8 (`dmc_credits`) | `make test` |
+| Frequency switch, DFI clocks beyond the drain, the device's waits and the PHY handshake, every ordered pair of sets | at most 200 | 18 to 131 (`dmc_switch_pairs`) | `make test` |
+| One port alone streaming reads over both channels | reported | 11.80 GB/s, 69.3% and 69.3%, against the 12.3 GB/s of its R channel (`dmc_perf_one_port`) | `make test` |
+| Uniform random reads at the 3200 set | reported | 79.5% and 81.1% (`dmc_perf_slow`) | `make test` |
+| Partial-write streams with reads waiting, one half masked and both | reported | 57.6% and 50.9% of channel A, worst read wait 632 and 752 `aclk` cycles (`dmc_perf_partial`) | `make test` |
+| Sequential reads in all-bank refresh mode | reported | 99.4% and 99.3% (`dmc_perf_allbank`) | `make test` |
+| Lines per microsecond of three ports while the fourth holds RREADY low, against without the hold | reported | 250.0 against 249.6 (`dmc_credits`) | `make test` |
+| Read beats of each of ports 1 to 3 in 20,000 `aclk` cycles while port 0 holds RREADY low with a read of a line they write and read, against the same traffic without the hold | at least 75% (the test's bound for "only its own reads stall") | 2,774 to 3,368 against 2,710 to 3,130 on three seeds (`dmc_rready_shared_line`) | `make test` |
+| PHY update held 32 eighths of the interval in force after the acknowledge, MR4 at rate 7, requested near +48: acknowledge delay, debt at the acknowledge and largest debt | acknowledge within 1,650 DFI clocks, debt at most +24 at it and +64 throughout | 495 to 676 DFI clocks, 18.1 to 24.5, largest 51.2 to 56.6 on three seeds (`dmc_phyupd_long`) | `make test` |
 | Largest refresh debt seen, eighths of tREFI | at most 64 | 48 and 50 with MR4 at its highest rate (`dmc_mr4`), and 51 at the LPDDR4-800 sets with MR4 rates 6 and 7 and short ZQ and MR4 intervals (`dmc_rule_debt`, `dmc_rule_debt_hot`) | `make test` |
-| Worst setup slack at the slow corner, `core_clk` 1.875 ns, ideal clocks | at least 0 | -223.4 ps, from the scheduler's pick masks into a bank's open-row register, before buffering; the layout estimate meets the clock by 15 ps (357,121 cells, 80,925 flip-flops, total negative slack -33.4 ns over both clocks) | `make synth SYNTH_TOP=lnd_dmc` |
-| Worst setup slack at the slow corner, `aclk` 2.604 ns, ideal clocks | at least 0 | -112.9 ps, from a port's R line register through its burst pick into the per-ID slot heads | `make synth SYNTH_TOP=lnd_dmc` |
-| Worst slack of the paths between the clocks, each bounded to 1.875 ns (Gray pointer bits to 0.9375 ns) | at least 0 | `aclk` to `core_clk` +515.0 ps, `core_clk` to `aclk` +746.0 ps, Gray pointers +745.8 ps | `make synth SYNTH_TOP=lnd_dmc` |
+| Worst setup slack at the slow corner, `core_clk` 1.875 ns, ideal clocks | at least 0 | -105.4 ps, on the read pointer of the DFI unit's write-data wait queue, before buffering; the layout estimate meets the clock by 8 ps (355,103 cells, 80,826 flip-flops, total negative slack -4.5 ns over both clocks) | `make synth SYNTH_TOP=lnd_dmc` |
+| Worst setup slack at the slow corner, `aclk` 2.604 ns, ideal clocks | at least 0 | -86.0 ps, from a port's read slot free flags into the per-ID slot heads | `make synth SYNTH_TOP=lnd_dmc` |
+| Worst slack of the paths between the clocks, each bounded to 1.875 ns (Gray pointer bits to 0.9375 ns) | at least 0 | `aclk` to `core_clk` +496.5 ps, `core_clk` to `aclk` +745.2 ps, Gray pointers +745.2 ps | `make synth SYNTH_TOP=lnd_dmc` |
 
 The device model checks every timing rule of the active set on every command
 in every test, and the frequency-switch figure counts the time a channel that
 drained first waits for the other. The protocol models of `make model` pass
-(343,791 states in 30 s for the queue model, 327,242 states in 3 s for the
-sequencer model), and each of their 25 copies with one rule left out finds its
-counterexample (`doc/dmc_protocol_model.rst`).
+(1,033,239 states in 135 s for the queue model, 992,172 states in 134 s for
+the same with one return line, 1,128,730 states in 17 s for the sequencer
+model, two verifier threads on a machine shared with other work), and each of
+their 28 copies with one rule left out finds its counterexample
+(`doc/dmc_protocol_model.rst`).
 
 ## Known issues
 
@@ -414,9 +441,9 @@ The controller is not released. These items are open.
 Targets missed or not yet measured:
 
 - Synthesis at full size misses both clocks with ideal clocks before
-  buffering (`make synth SYNTH_TOP=lnd_dmc`): `core_clk` by 223.4 ps and
-  `aclk` by 112.9 ps, on the paths in the table above, with a total negative
-  slack of 33.4 ns. The layout estimate meets `core_clk` by 15 ps. The `aclk`
+  buffering (`make synth SYNTH_TOP=lnd_dmc`): `core_clk` by 105.4 ps and
+  `aclk` by 86.0 ps, on the paths in the table above, with a total negative
+  slack of 4.5 ns. The layout estimate meets `core_clk` by 8 ps. The `aclk`
   path became the worst when the R crossing's head got its own register so
   that every path between the clocks meets its 1.875 ns bound; two attempts
   (the register alone gave -188.0 ps, a search of the read slots in groups of
@@ -426,12 +453,10 @@ Targets missed or not yet measured:
 - Line and branch coverage, cover points and formal proofs of the controller
   have not been run. Its RTL is built without coverage, and `make coverage`
   reports the cache only.
-- Of the 30 mutants of `dv/mutants/dmc_mutants.tsv`, 25 are killed by their
-  tests and 3 are proved equivalent. Two are waived, the most the
-  requirements allow: d20, whose change the bank mask already covers by an
-  argument read from the RTL that no proof backs, and d27, which ends a PHY
-  update pause one clock earlier than the RTL, a difference the specification
-  leaves free (`dv/mutants/README.rst`).
+- Of the 30 mutants of `dv/mutants/dmc_mutants.tsv`, 26 are killed by their
+  tests and 3 are proved equivalent. d20 is waived: the bank mask already
+  covers its change by an argument read from the RTL that no proof backs
+  (`dv/mutants/README.rst`).
 
 Weaknesses found and left open:
 
@@ -443,6 +468,25 @@ Weaknesses found and left open:
   sequencer waiting, because `INIT_RESPONSE` bounds only the drop.
 - After a read-data time-out an MRR is answered 0, which the maintenance unit
   takes as the normal refresh rate until the next MR4 read.
+- A PHY or controller update that finds a channel's debt above +23 first
+  pays it down with a precharge and up to five rounds of REF all banks,
+  about 500 to 800 DFI clocks in which no traffic moves. In per-bank mode
+  at MR4 rate 7, normal traffic does not bring the debt back down between
+  updates, so later updates of `dmc_phyupd_long` start at +53 to +55.
+- The debt stays in range after an update that ends inside a switch's
+  blocked steps only while `FC` of every set keeps those steps within 7
+  eighths of the interval in force. The controller does not check the
+  programmed `FC` against it.
+- A read holds its return line from dispatch to the R handshake, so one
+  port streaming alone lost about 1% of its rate against a reservation at
+  the pick.
+- An own reset that lands in a crossing side's Clear or acknowledge cycle
+  releases that side's crossing reset between clock edges. The side is
+  closed and clears again before it opens, so nothing is taken from it.
+  After `core_rst_n` alone the dispatcher sees a purge request from every
+  port until each port's low request crosses, which finds nothing only
+  because a port opens a register round trip after `core_up` at the
+  earliest, an order no assertion checks.
 - A software mode-register command accepted just before an operation starts
   is issued after it, after a switch on the new set point. A ZQCAL START
   withdrawn at a switch or self-refresh entry still runs once after it. MRW,
@@ -478,8 +522,11 @@ Weaknesses found and left open:
 - Not tested at the top level yet: software MRR and MRW through the
   registers beyond `dmc_mr_cmd`, the `irq` pin, `ERR_LOG1`, the counters other
   than reads and refreshes, 17-bit rows, WRAP bursts of an illegal length, PHY
-  updates during initialization and self-refresh, and a frequency switch under
-  cache traffic in the system test.
+  updates during initialization and self-refresh, a debt pay-down that first
+  leaves power-down or finishes a switch's FC wait (the sequencer's unit
+  testbench covers both), the register handshake and the purge flags with a
+  synchronizer forced to resolve early (the crossing testbench covers the
+  handshake), and a frequency switch under cache traffic in the system test.
 - Elaboration warns that an array read in the register file and one in the
   DFI unit can index past the end of their arrays, which would read X in
   simulation. No test has seen such a read, and the code was not changed.
