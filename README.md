@@ -111,21 +111,22 @@ covergroups of `dv/cov` on. On the crossbar model this cut the build's CPU
 time by a fifth (185 against 230 seconds) and left every point of the RTL
 and its hit or miss unchanged.
 
-`.ci/run` was timed once on a clean clone taken before the last changes to
-this README and the controller's test plan, which touch documents only, with
-an empty HOME, on this 8-core machine with nothing else running, and once
-more on two of its cores (`taskset -c 0,1`, `JOBS=2`) with nothing else
-running. Every step passed in both runs.
+`.ci/run` was timed once on a clean clone with an empty HOME, on this 8-core
+machine with nothing else running, and once more on two of its cores
+(`taskset -c 0,1`, `JOBS=2`), on a clone that also held the last change to
+the mutant documents. Nothing else ran on those two cores, while a protocol
+model ran on the other six during the first ten minutes. Later commits change
+this README only. Every step passed in both runs.
 
 | Step | 8 cores, wall min | 8 cores, CPU min | 2 cores, wall min | 2 cores, CPU min |
 |---|---|---|---|---|
-| `make lint` | 0.7 | 1.6 | 0.8 | 1.5 |
-| `make test` | 4.0 | 31.4 | 10.2 | 20.4 |
+| `make lint` | 0.6 | 1.3 | 0.6 | 1.3 |
+| `make test` | 4.1 | 30.1 | 13.1 | 26.2 |
 | `make elab` | 0.0 | 0.0 | 0.0 | 0.0 |
-| `make coverage` | 10.8 | 59.6 | 27.6 | 54.8 |
-| `make formal` | 1.9 | 6.5 | 3.1 | 6.1 |
-| `make mutants` | 1.1 | 4.7 | 2.2 | 4.5 |
-| all steps | 18.5 | 103.8 | 43.9 | 87.3 |
+| `make coverage` | 11.1 | 63.0 | 34.1 | 68.1 |
+| `make formal` | 1.4 | 5.2 | 2.9 | 5.6 |
+| `make mutants` | 1.0 | 5.0 | 2.7 | 5.5 |
+| all steps | 18.3 | 104.6 | 53.5 | 106.7 |
 
 The simulator runs each test on one thread and keeps its compiled work in a
 cache under the run's folder (`build/regress/sim_cache`, about 1.1 GB), and
