@@ -454,9 +454,17 @@ any other requests, and the data a read returns is never changed by a
 command. A read that follows an invalidate of its line in line order fetches
 the line from DRAM, which holds every write-back the cache started before the
 read. A write that follows a clean of its line makes the line dirty again.
+A command makes a set's dirty lines clean or invalid first and reads their
+data out of the data array for the write-back afterwards. In between, a
+request that finds such a line valid is served by the cache as usual, and a
+miss to such a line is refused in the slice and retried once its data is in
+the eviction buffer, so it never reads DRAM ahead of the write-back.
 
 A command takes at most one tag-pipeline slot in four of its slice while port
-requests are waiting there, and any slot that nothing else wants. When a
+requests are waiting there, and any slot that nothing else wants. This share
+holds the command's walk slots and the slots it takes to read a dirty line out
+of the data array when no free cycle of the line's bank comes, which it waits
+for a few cycles first. When a
 command and refused port misses both wait for an eviction buffer entry,
 the entries that free go to them in turn. A flush of one partition with
 every slice idle and 1,024 sets therefore walks in about 1,030 cycles, plus
@@ -604,20 +612,11 @@ Every line request completes. Each slice takes the line requests of its four
 input queues in turn among those that can issue. A queue whose request has
 waited four cycles with response credit becomes urgent, one queue at a time:
 the other ports' requests to its set and their writes to its bank are held
-back until it issues. With no install, replay or prefill waiting in the slice
-and no maintenance read-out in progress, a port request with response credit
-therefore issues within 44 cycles, whatever the other ports send.
-
-A clean or invalidate command reads the further dirty lines of a set out of
-the data array after the walk slot of that set (see :doc:`slice`, Read-out
-lane), and these read-outs add to the bound in two ways. A request to the set
-being read out is held from the cycle its walk slot reaches S2 until the last
-line of the set is read, for at most 15 cycles per line read out plus 2, which
-is 227 cycles for the 15 lines a walk slot can hand over. A line that has
-waited 8 cycles to be read stops every slot of the slice for at most 7 cycles,
-at most once per line, and every waiting request waits that much longer. A request held back during its port's urgent turn loses the
-turn, and the port becomes urgent again only after the other waiting ports
-have had theirs.
+back until it issues. With no install, replay or prefill waiting in the slice,
+a port request with response credit therefore issues within 44 cycles,
+whatever the other ports send. A maintenance command stays within this bound,
+because every slot it takes, for a walked set or for a dirty line it reads out
+of the data array, comes from its one slot in four (see Maintenance).
 
 A request refused because no MSHR or eviction buffer entry is free keeps the
 next one that frees for itself, so the other ports cannot take every free
