@@ -684,15 +684,18 @@ you must keep ``FC`` of every set within that bound.
 
 The acknowledge follows the request within ``RL + RDLAT_MAX + 8`` DFI clocks
 of the active set plus the command in progress (at most ``RFC_AB`` in Normal,
-at most ``FC`` during a switch). A pay-down adds ``RAS + RP_AB`` for the
+at most ``FC`` during a switch). A pay-down adds ``RAS + RP_AB + 8`` for the
 precharge and ``RFC_AB + 8`` for each round of REF all banks, which goes to
-every channel above +23 in the same DFI clock. There are at most nine rounds
+every channel above +23 in the same DFI clock. Both terms count the pay-down's
+own steps as well as the device's waits. Each of its requests is raised a
+clock after it may be, the refresh waits until the banks read closed, and the
+debt is read again four clocks after each REF all banks. There are at most nine rounds
 while ``RFC_AB + 8`` is at most three eighths of the interval in force. It
 also adds the power-down exit, or the rest of a switch's clock change up to the
 end of its FC wait (at most two ``FC`` and two ``MRW``). At
 LPDDR4X-4266 (``RFC_AB`` 150, ``RAS`` 23, ``RP_AB`` 12, ``RL`` 9,
 ``RDLAT_MAX`` 6) the acknowledge of a request in Normal or PowerDown
-therefore comes within 1,650 DFI clocks of the request.
+therefore comes within 1,638 DFI clocks of the request.
 
 A request seen during a switch before ``dfi_init_start`` rises pauses it, and
 the switch continues at the step where it stopped when the update ends, unless

@@ -55,7 +55,9 @@ Models
        It can ignore ``dfi_init_start`` or answer after a set delay. Between
        an update request and its acknowledge it lets only the PRE all banks
        and REF all banks of a debt pay-down go, at most nine refreshes, and
-       adds ``RAS + RP_AB`` and ``RFC_AB + 8`` for each refresh to the bound.
+       adds ``RAS + RP_AB`` and ``RFC_AB + 8`` for each refresh to the bound,
+       which leaves out the 8 clocks of the pay-down's own steps that the
+       specification adds to the precharge.
    * - ``dv/dmc/model/lnd_dmc_ref_model_pkg.sv``
      - The reference model. It holds every write of a line as seen at the
        pins, with the time of its last W beat and of its B. A read may

@@ -420,7 +420,7 @@ per four DFI clocks, given for channel A and channel B.
 | Sequential reads in all-bank refresh mode | reported | 99.4% and 99.3% (`dmc_perf_allbank`) | `make test` |
 | Lines per microsecond of three ports while the fourth holds RREADY low, against without the hold | reported | 250.0 against 249.6 (`dmc_credits`) | `make test` |
 | Read beats of each of ports 1 to 3 in 20,000 `aclk` cycles while port 0 holds RREADY low with a read of a line they write and read, against the same traffic without the hold | at least 75% (the test's bound for "only its own reads stall") | 2,774 to 3,368 against 2,710 to 3,130 on three seeds (`dmc_rready_shared_line`) | `make test` |
-| PHY update held 32 eighths of the interval in force after the acknowledge, MR4 at rate 7, requested near +48: acknowledge delay, debt at the acknowledge and largest debt | acknowledge within 1,650 DFI clocks, debt at most +24 at it and +64 throughout | 495 to 676 DFI clocks, 18.1 to 24.5, largest 51.2 to 56.6 on three seeds (`dmc_phyupd_long`) | `make test` |
+| PHY update held 32 eighths of the interval in force after the acknowledge, MR4 at rate 7, requested near +48: acknowledge delay, debt at the acknowledge and largest debt | acknowledge within 1,638 DFI clocks, debt at most +24 at it and +64 throughout | 495 to 676 DFI clocks, 18.1 to 24.5, largest 51.2 to 56.6 on three seeds (`dmc_phyupd_long`) | `make test` |
 | Largest refresh debt seen, eighths of tREFI | at most 64 | 48 and 50 with MR4 at its highest rate (`dmc_mr4`), and 51 at the LPDDR4-800 sets with MR4 rates 6 and 7 and short ZQ and MR4 intervals (`dmc_rule_debt`, `dmc_rule_debt_hot`) | `make test` |
 | Worst setup slack at the slow corner, `core_clk` 1.875 ns, ideal clocks | at least 0 | -105.4 ps, on the read pointer of the DFI unit's write-data wait queue, before buffering; the layout estimate meets the clock by 8 ps (355,103 cells, 80,826 flip-flops, total negative slack -4.5 ns over both clocks) | `make synth SYNTH_TOP=lnd_dmc` |
 | Worst setup slack at the slow corner, `aclk` 2.604 ns, ideal clocks | at least 0 | -86.0 ps, from a port's read slot free flags into the per-ID slot heads | `make synth SYNTH_TOP=lnd_dmc` |
