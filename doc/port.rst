@@ -150,6 +150,14 @@ A read line request is sent only with a free ROB entry, which it takes when
 it enters the link register. A write burst takes a tracker when its address
 enters the write splitter, and waits there while all 32 are busy.
 
+The ROB and the trackers offer a free entry from a register, chosen a cycle
+ahead. In every cycle the lowest free entry is searched twice, once over all
+free entries and once without the entry on offer, and the allocation only
+selects which result is loaded. The index and its one-hot form are both
+held, so the allocation and its per-entry decode start from flops and the
+ready is a flop. An entry released in one cycle can be taken two cycles
+later, one cycle after it is free.
+
 Read reorder buffer
 -------------------
 
@@ -232,28 +240,30 @@ an idle port and an immediate responder:
 
 Synthesis of ``lnd_port`` alone (``make synth SYNTH_TOP=lnd_port
 SYNTH_PARAMS=``, constraints in ``syn/lnd_port.sdc``) at the ASAP7 slow
-corner, with the ROB RAM kept as a black box and a fifth of the period of
-input and output delay at the ports, gave these worst setup slacks at 2,604
-ps:
+corner, with the ROB RAM kept as a black box, the link times of the crossbar
+and partition control at those ports and a fifth of the period at the AXI4
+ports, gave these worst setup slacks at 2,604 ps:
 
 .. list-table::
    :header-rows: 1
 
    * - Paths ending in
      - Ideal clocks, unbuffered nets
-   * - Read splitter
-     - +508 ps
-   * - Write trackers (the worst, from ``ctrl_port_enable`` to a new
-       tracker's order link)
-     - +236 ps
-   * - ROB pick
-     - +851 ps
-   * - ROB order lists and R buffer
-     - +332 ps
-   * - Link register
-     - +523 ps
+   * - ROB order lists (the worst, from the entry index of a response beat
+       through the release to the head flag of the next entry)
+     - +25.5 ps
+   * - ROB free entry register
+     - +105.8 ps
+   * - Link register outputs
+     - +311.8 ps
+   * - Write splitter
+     - +314.3 ps
+   * - Every other path
+     - more than +330 ps
 
-By the estimate of the layout the port meets the clock with 190 ps to spare.
+The run has 32,446 cells and 7,621 register bits, with no negative slack. By
+the estimate of the layout the port meets the clock with 36 ps to spare, on
+the path from the link register to ``port_xbar_req_slice``.
 This is an estimate by synthesis, not a routed result.
 
 Reset

@@ -19,6 +19,19 @@ module lnd_port_order #(
 
   import lnd_pkg::*;
 
+  localparam logic [Entries-1:0] FirstEntryHot = 1;
+  localparam int GroupSize = (Entries >= 16) ? 8 : Entries / 2;
+  localparam int Groups = Entries / GroupSize;
+  localparam int MemberIdxWidth = $clog2(GroupSize);
+  localparam int GroupIdxWidth = $clog2(Groups);
+
+  // Free entry found by a search
+  typedef struct packed {
+    logic found;
+    logic [IdxWidth-1:0] idx;
+    logic [Entries-1:0] hot;
+  } free_pick_t;
+
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0] head_q;
   logic [Entries-1:0] tail_q;
@@ -28,17 +41,85 @@ module lnd_port_order #(
   logic [Entries-1:0] tail_match;
   logic pred_exists;
   logic [Entries-1:0] promote_hot;
+  logic free_valid_q;
+  logic [IdxWidth-1:0] free_idx_q;
+  logic [Entries-1:0] free_hot_q;
+  logic [Entries-1:0] free_other;
+  free_pick_t lowest_free;
+  free_pick_t lowest_other;
+  logic [Entries-1:0] alloc_hot;
 
-  // Find the lowest free entry
-  always_comb begin
-    alloc_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        alloc_idx = IdxWidth'(unsigned'(i));
+  // Find the lowest set bit in two levels, inside each group of entries and over the groups,
+  // so neither level is a long chain
+  function automatic free_pick_t lowest_set(logic [Entries-1:0] free);
+    logic [Groups-1:0] group_any;
+    logic [Groups-1:0] group_hot;
+    logic [Groups-1:0][GroupSize-1:0] member_hot;
+    logic [Groups-1:0][MemberIdxWidth-1:0] member_idx;
+    logic [GroupIdxWidth-1:0] group_idx;
+    logic [MemberIdxWidth-1:0] pick_member;
+    logic below;
+    free_pick_t pick;
+
+    for (int g = 0; g < Groups; g++) begin
+      group_any[g] = |free[g*GroupSize+:GroupSize];
+      below = 1'b0;
+      member_idx[g] = '0;
+      for (int m = 0; m < GroupSize; m++) begin
+        member_hot[g][m] = free[g*GroupSize+m] && !below;
+        below = below || free[g*GroupSize+m];
+        if (member_hot[g][m]) begin
+          member_idx[g] = member_idx[g] | MemberIdxWidth'(unsigned'(m));
+        end
       end
     end
+
+    below = 1'b0;
+    group_idx = '0;
+    pick_member = '0;
+    for (int g = 0; g < Groups; g++) begin
+      group_hot[g] = group_any[g] && !below;
+      below = below || group_any[g];
+      if (group_hot[g]) begin
+        group_idx   = group_idx | GroupIdxWidth'(unsigned'(g));
+        pick_member = pick_member | member_idx[g];
+      end
+    end
+
+    pick.found = |group_any;
+    pick.idx   = {group_idx, pick_member};
+    for (int g = 0; g < Groups; g++) begin
+      pick.hot[g*GroupSize+:GroupSize] = group_hot[g] ? member_hot[g] : '0;
+    end
+    return pick;
+  endfunction
+
+  // Find the lowest free entry, and the lowest but for the one offered now
+  assign free_other   = ~valid_q & ~free_hot_q;
+  assign lowest_free  = lowest_set(~valid_q);
+  assign lowest_other = lowest_set(free_other);
+
+  // Offer a free entry from registers, so the allocation only selects a search result and its
+  // decode starts from flops. A released entry can be taken two cycles after its release.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b1;
+      free_idx_q   <= '0;
+      free_hot_q   <= FirstEntryHot;
+    end else if (alloc_valid) begin
+      free_valid_q <= lowest_other.found;
+      free_idx_q   <= lowest_other.idx;
+      free_hot_q   <= lowest_other.hot;
+    end else begin
+      free_valid_q <= lowest_free.found;
+      free_idx_q   <= lowest_free.idx;
+      free_hot_q   <= lowest_free.hot;
+    end
   end
-  assign alloc_ready = !(&valid_q);
+
+  assign alloc_ready = free_valid_q;
+  assign alloc_idx   = free_idx_q;
+  assign alloc_hot   = alloc_valid ? free_hot_q : '0;
 
   // Find the youngest entry of the same ID; one leaving this cycle does not count
   always_comb begin
@@ -70,7 +151,7 @@ module lnd_port_order #(
       id_q <= '0;
     end else begin
       for (int i = 0; i < Entries; i++) begin
-        if (alloc_valid && (alloc_idx == IdxWidth'(unsigned'(i)))) begin
+        if (alloc_hot[i]) begin
           valid_q[i] <= 1'b1;
           head_q[i] <= !pred_exists;
           tail_q[i] <= 1'b1;

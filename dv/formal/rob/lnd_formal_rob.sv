@@ -195,6 +195,21 @@ module lnd_formal_rob
   end
   always_comb assume (!started_q || tracked_seq == tracked_seq_q);
 
+  // Note whether an entry stays free into the next cycle, besides the one allocated now
+  logic [IdxWidth:0] free_count;
+  logic free_left_q;
+
+  always_comb begin
+    free_count = '0;
+    for (int i = 0; i < Entries; i++) begin
+      free_count = free_count + (IdxWidth + 1)'(!rob_valid[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    free_left_q <= rst_n && (free_count > (IdxWidth + 1)'(alloc_valid));
+  end
+
   // Properties
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -212,6 +227,10 @@ module lnd_formal_rob
         assert (beat_seq == tracked_seq || tracked_sent_q == tracked_beats);
       // a line is numbered again only after it has been sent whole
       if (tracked_alloc && tracked_live_q) assert (tracked_sent_q == tracked_beats);
+      // an entry is allocated only while free
+      if (alloc_valid) assert (!rob_valid[alloc_idx]);
+      // an entry left free for a cycle is offered in the next
+      if (free_left_q) assert (alloc_ready);
     end
   end
 
