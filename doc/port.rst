@@ -194,7 +194,9 @@ entry would start on each half is formed from flops before the arriving index
 selects it. The R buffer writes the slots after its held beats in every cycle,
 and its count alone tells which slots hold beats. In the order lists a
 leaving entry only drops its valid bit, and the flags it leaves behind are
-read only together with that bit.
+read only together with that bit. Each entry of an order list keeps the
+index of the entry ahead of it in its ID, so a leaving index is compared
+once in each entry to find the entry that becomes the oldest.
 
 Each R beat carries the whole 32-byte half that its address falls in, so
 every byte lane that AXI4 assigns to the beat holds its byte. ``s_axi_rresp``
@@ -249,20 +251,17 @@ ports, gave these worst setup slacks at 2,604 ps:
 
    * - Paths ending in
      - Ideal clocks, unbuffered nets
-   * - ROB order lists (the worst, from the entry index of a response beat
-       through the release to the head flag of the next entry)
-     - +25.5 ps
-   * - ROB free entry register
-     - +105.8 ps
-   * - Link register outputs
-     - +311.8 ps
-   * - Write splitter
-     - +314.3 ps
+   * - Write trackers (the worst, from ``ctrl_port_enable`` through
+       ``s_axi_wready`` to a tracker's line count)
+     - +94.0 ps
+   * - ROB order lists (from the entry index of a response beat through the
+       release to the oldest flag of the next entry)
+     - +96.3 ps
    * - Every other path
-     - more than +330 ps
+     - more than +140 ps
 
-The run has 32,446 cells and 7,621 register bits, with no negative slack. By
-the estimate of the layout the port meets the clock with 36 ps to spare, on
+The run has 32,926 cells and 7,525 register bits, with no negative slack. By
+the estimate of the layout the port meets the clock with 41 ps to spare, on
 the path from the link register to ``port_xbar_req_slice``.
 This is an estimate by synthesis, not a routed result.
 

@@ -35,10 +35,11 @@ module lnd_port_order #(
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0] head_q;
   logic [Entries-1:0] tail_q;
-  logic [Entries-1:0] has_next_q;
-  logic [Entries-1:0][IdxWidth-1:0] next_q;
+  logic [Entries-1:0][IdxWidth-1:0] prev_q;
   logic [Entries-1:0][IdWidth-1:0] id_q;
+  logic [Entries-1:0] id_tail;
   logic [Entries-1:0] tail_match;
+  logic [IdxWidth-1:0] tail_idx;
   logic pred_exists;
   logic [Entries-1:0] promote_hot;
   logic free_valid_q;
@@ -123,18 +124,24 @@ module lnd_port_order #(
 
   // Find the youngest entry of the same ID; one leaving this cycle does not count
   always_comb begin
+    tail_idx = '0;
     for (int i = 0; i < Entries; i++) begin
-      tail_match[i] = valid_q[i] && tail_q[i] && (id_q[i] == alloc_id) &&
-          !(release_valid && (release_idx == IdxWidth'(unsigned'(i))));
+      id_tail[i] = valid_q[i] && tail_q[i] && (id_q[i] == alloc_id);
+      tail_match[i] = id_tail[i] && !(release_valid && (release_idx == IdxWidth'(unsigned'(i))));
+      if (id_tail[i]) begin
+        tail_idx = tail_idx | IdxWidth'(unsigned'(i));
+      end
     end
   end
   assign pred_exists = |tail_match;
 
-  // Promote the successor of a leaving entry. The successor is decoded from the index alone,
-  // and the late release valid comes in last.
+  // Promote the entry behind a leaving one. Each entry keeps the index of the entry ahead of it
+  // and compares it with the leaving index, so the late index meets one compare per entry
+  // instead of a select by that index. The kept index holds only while the entry is valid and
+  // not yet a head.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      promote_hot[i] = has_next_q[release_idx] && (next_q[release_idx] == IdxWidth'(unsigned'(i)));
+      promote_hot[i] = valid_q[i] && !head_q[i] && (prev_q[i] == release_idx);
     end
   end
 
@@ -146,8 +153,7 @@ module lnd_port_order #(
       valid_q <= '0;
       head_q <= '0;
       tail_q <= '0;
-      has_next_q <= '0;
-      next_q <= '0;
+      prev_q <= '0;
       id_q <= '0;
     end else begin
       for (int i = 0; i < Entries; i++) begin
@@ -155,7 +161,7 @@ module lnd_port_order #(
           valid_q[i] <= 1'b1;
           head_q[i] <= !pred_exists;
           tail_q[i] <= 1'b1;
-          has_next_q[i] <= 1'b0;
+          prev_q[i] <= tail_idx;
           id_q[i] <= alloc_id;
         end else begin
           if (release_valid && (release_idx == IdxWidth'(unsigned'(i)))) begin
@@ -163,8 +169,6 @@ module lnd_port_order #(
           end
           if (alloc_valid && tail_match[i]) begin
             tail_q[i] <= 1'b0;
-            has_next_q[i] <= 1'b1;
-            next_q[i] <= alloc_idx;
           end
           if (release_valid && promote_hot[i]) begin
             head_q[i] <= 1'b1;
