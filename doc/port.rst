@@ -150,6 +150,14 @@ A read line request is sent only with a free ROB entry, which it takes when
 it enters the link register. A write burst takes a tracker when its address
 enters the write splitter, and waits there while all 32 are busy.
 
+The ROB and the trackers offer a free entry from a register, chosen a cycle
+ahead. In every cycle the lowest free entry is searched twice, once over all
+free entries and once without the entry on offer, and the allocation only
+selects which result is loaded. The index and its one-hot form are both
+held, so the allocation and its per-entry decode start from flops and the
+ready is a flop. An entry released in one cycle can be taken two cycles
+later, one cycle after it is free.
+
 Read reorder buffer
 -------------------
 
@@ -186,7 +194,9 @@ entry would start on each half is formed from flops before the arriving index
 selects it. The R buffer writes the slots after its held beats in every cycle,
 and its count alone tells which slots hold beats. In the order lists a
 leaving entry only drops its valid bit, and the flags it leaves behind are
-read only together with that bit.
+read only together with that bit. Each entry of an order list keeps the
+index of the entry ahead of it in its ID, so a leaving index is compared
+once in each entry to find the entry that becomes the oldest.
 
 Each R beat carries the whole 32-byte half that its address falls in, so
 every byte lane that AXI4 assigns to the beat holds its byte. ``s_axi_rresp``
@@ -232,28 +242,27 @@ an idle port and an immediate responder:
 
 Synthesis of ``lnd_port`` alone (``make synth SYNTH_TOP=lnd_port
 SYNTH_PARAMS=``, constraints in ``syn/lnd_port.sdc``) at the ASAP7 slow
-corner, with the ROB RAM kept as a black box and a fifth of the period of
-input and output delay at the ports, gave these worst setup slacks at 2,604
-ps:
+corner, with the ROB RAM kept as a black box, the link times of the crossbar
+and partition control at those ports and a fifth of the period at the AXI4
+ports, gave these worst setup slacks at 2,604 ps:
 
 .. list-table::
    :header-rows: 1
 
    * - Paths ending in
      - Ideal clocks, unbuffered nets
-   * - Read splitter
-     - +508 ps
-   * - Write trackers (the worst, from ``ctrl_port_enable`` to a new
-       tracker's order link)
-     - +236 ps
-   * - ROB pick
-     - +851 ps
-   * - ROB order lists and R buffer
-     - +332 ps
-   * - Link register
-     - +523 ps
+   * - Write trackers (the worst, from ``ctrl_port_enable`` through
+       ``s_axi_wready`` to a tracker's line count)
+     - +94.0 ps
+   * - ROB order lists (from the entry index of a response beat through the
+       release to the oldest flag of the next entry)
+     - +96.3 ps
+   * - Every other path
+     - more than +140 ps
 
-By the estimate of the layout the port meets the clock with 190 ps to spare.
+The run has 32,926 cells and 7,525 register bits, with no negative slack. By
+the estimate of the layout the port meets the clock with 41 ps to spare, on
+the path from the link register to ``port_xbar_req_slice``.
 This is an estimate by synthesis, not a routed result.
 
 Reset
