@@ -118,8 +118,19 @@ bind lnd_tag_pipe lnd_tag_pipe_chk #(
     .evict_s3            (pipe_s3_evict),
     .evict_data_valid_s6 (u_data.evict_valid_s6_q),
     .out_data_valid      (out_data_valid),
-    .out_hold_valid      (out_hold_valid),
-    .out_hold_all        (out_hold_all)
+    .out_offer           (out_offer),
+    .out_lane_set        (out_set),
+    .out_gnt             (out_gnt_s0),
+    .out_head_valid      (u_readout.head_valid_q),
+    .out_report_room     (u_readout.report_room),
+    .out_pend_ways       (u_readout.pend_ways),
+    .out_skip_s1         (out_skip_s1),
+    .out_match_s1        (out_match_s1),
+    .out_alloc_valid     (tag_evict_out_alloc_valid),
+    .out_alloc_line      (tag_evict_out_alloc_line),
+    .out_alloc_idx       (evict_tag_out_alloc_idx),
+    .evict_match_s1      (evict_match_s1),
+    .tags_s2             (tags_s2_q)
 );
 
 bind lnd_mshr lnd_mshr_chk u_lnd_mshr_chk (

@@ -5,90 +5,103 @@ module lnd_tag_pipe_chk
   import lnd_slice_pkg::*;
 #(
     parameter int RspQueueDepth = 16,
-    parameter int CreditWidth   = 6,
-    parameter int SetsPerSlice  = 1024
+    parameter int CreditWidth = 6,
+    parameter int SetsPerSlice = 1024,
+    localparam int SetBits = $clog2(SetsPerSlice),
+    localparam int TagWidth = LineAddrWidth - 2 - SetBits
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic                                              clear_done,
-    input logic                                              issue_s0,
-    input logic       [       NumPorts-1:0]                  req_valid,
-    input logic       [       NumPorts-1:0]                  req_issue,
-    input logic       [       NumPorts-1:0]                  req_commit,
-    input logic       [       NumPorts-1:0]                  req_rewind,
-    input logic       [       NumPorts-1:0]                  wait_mshr,
-    input logic       [       NumPorts-1:0]                  wait_evict,
-    input logic                                              holder_valid,
-    input port_idx_t                                         holder_port,
-    input logic       [ MshrCountWidth-1:0]                  mshr_free_count,
-    input logic       [EvictCountWidth-1:0]                  evict_free_count,
-    input logic       [       NumPorts-1:0][CreditWidth-1:0] credit,
-    input logic                                              valid_s1,
-    input set_idx_t                                          set_s1,
-    input set_idx_t                                          issue_set_s1,
-    input logic                                              kind_install_s1,
-    input way_mask_t                                         hit_s1,
-    input logic                                              valid_s2,
-    input set_idx_t                                          set_s2,
-    input set_idx_t                                          issue_set_s2,
-    input slot_t                                             slot_s2,
-    input set_state_t                                        state_s2,
-    input logic                                              hit_s2,
-    input way_idx_t                                          hit_way_s2,
-    input logic                                              victim_dirty_s2,
-    input way_idx_t                                          victim_way_s2,
-    input logic                                              op_valid_s2,
-    input mshr_op_t                                          op_s2,
-    input logic                                              evict_alloc_valid_s2,
-    input logic                                              da_req_valid_s3,
-    input da_req_t                                           da_req_s3,
-    input logic                                              da_wr_valid_s6,
-    input da_req_t                                           da_wr_s6,
-    input logic       [                2:0]                  rmw_late_valid,
-    input set_idx_t   [                2:0]                  rmw_late_set,
-    input logic                                              rsp_first_valid_s6,
-    input port_idx_t                                         rsp_first_port_s6,
-    input logic                                              rsp_second_valid,
-    input port_idx_t                                         rsp_second_port,
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                clear_done,
+    input logic                                                issue_s0,
+    input logic         [       NumPorts-1:0]                  req_valid,
+    input logic         [       NumPorts-1:0]                  req_issue,
+    input logic         [       NumPorts-1:0]                  req_commit,
+    input logic         [       NumPorts-1:0]                  req_rewind,
+    input logic         [       NumPorts-1:0]                  wait_mshr,
+    input logic         [       NumPorts-1:0]                  wait_evict,
+    input logic                                                holder_valid,
+    input port_idx_t                                           holder_port,
+    input logic         [ MshrCountWidth-1:0]                  mshr_free_count,
+    input logic         [EvictCountWidth-1:0]                  evict_free_count,
+    input logic         [       NumPorts-1:0][CreditWidth-1:0] credit,
+    input logic                                                valid_s1,
+    input set_idx_t                                            set_s1,
+    input set_idx_t                                            issue_set_s1,
+    input logic                                                kind_install_s1,
+    input way_mask_t                                           hit_s1,
+    input logic                                                valid_s2,
+    input set_idx_t                                            set_s2,
+    input set_idx_t                                            issue_set_s2,
+    input slot_t                                               slot_s2,
+    input set_state_t                                          state_s2,
+    input logic                                                hit_s2,
+    input way_idx_t                                            hit_way_s2,
+    input logic                                                victim_dirty_s2,
+    input way_idx_t                                            victim_way_s2,
+    input logic                                                op_valid_s2,
+    input mshr_op_t                                            op_s2,
+    input logic                                                evict_alloc_valid_s2,
+    input logic                                                da_req_valid_s3,
+    input da_req_t                                             da_req_s3,
+    input logic                                                da_wr_valid_s6,
+    input da_req_t                                             da_wr_s6,
+    input logic         [                2:0]                  rmw_late_valid,
+    input set_idx_t     [                2:0]                  rmw_late_set,
+    input logic                                                rsp_first_valid_s6,
+    input port_idx_t                                           rsp_first_port_s6,
+    input logic                                                rsp_second_valid,
+    input port_idx_t                                           rsp_second_port,
     // walk slots
-    input logic                                              walk_valid,
-    input logic                                              walk_take,
-    input logic                                              walk_rsp_valid,
-    input logic                                              accept_s2,
-    input logic                                              state_we_s2,
-    input set_state_t                                        state_new_s2,
-    input data_op_t                                          data_op_s2,
+    input logic                                                walk_valid,
+    input logic                                                walk_take,
+    input logic                                                walk_rsp_valid,
+    input logic                                                accept_s2,
+    input logic                                                state_we_s2,
+    input set_state_t                                          state_new_s2,
+    input data_op_t                                            data_op_s2,
     // prefill slots
-    input logic                                              pf_take,
-    input logic                                              pf_pop,
-    input slot_t                                             slot_s1,
+    input logic                                                pf_take,
+    input logic                                                pf_pop,
+    input slot_t                                               slot_s1,
     // counters and credits
-    input logic                                              count_inc_s2,
-    input way_mask_t                                         count_dec_s2,
-    input logic       [       NumPorts-1:0]                  credit_ok,
+    input logic                                                count_inc_s2,
+    input way_mask_t                                           count_dec_s2,
+    input logic         [       NumPorts-1:0]                  credit_ok,
     // slot candidates and grant at S0
-    input logic       [     NumSources-1:0]                  src_valid,
-    input set_idx_t   [     NumSources-1:0]                  src_set,
-    input logic       [     NumSources-1:0]                  src_rsp,
-    input halves_t    [     NumSources-1:0]                  src_halves,
-    input logic       [     NumSources-1:0]                  src_partial,
-    input logic       [     NumSources-1:0]                  src_gnt,
+    input logic         [     NumSources-1:0]                  src_valid,
+    input set_idx_t     [     NumSources-1:0]                  src_set,
+    input logic         [     NumSources-1:0]                  src_rsp,
+    input halves_t      [     NumSources-1:0]                  src_halves,
+    input logic         [     NumSources-1:0]                  src_partial,
+    input logic         [     NumSources-1:0]                  src_gnt,
     // urgent port turn
-    input logic       [       NumPorts-1:0]                  urgent,
-    input set_idx_t                                          urgent_set,
+    input logic         [       NumPorts-1:0]                  urgent,
+    input set_idx_t                                            urgent_set,
     // read-out lane
-    input way_mask_t                                         walk_pick_s2,
-    input logic                                              out_push_s2,
-    input way_mask_t                                         out_ways_s2,
-    input logic       [EvictCountWidth-1:0]                  reserve_s2,
-    input logic                                              out_launch,
-    input set_idx_t                                          out_set,
-    input way_idx_t                                          out_way,
-    input logic                                              evict_s3,
-    input logic                                              evict_data_valid_s6,
-    input logic                                              out_data_valid,
-    input logic                                              out_hold_valid,
-    input logic                                              out_hold_all
+    input way_mask_t                                           walk_pick_s2,
+    input logic                                                out_push_s2,
+    input way_mask_t                                           out_ways_s2,
+    input logic         [EvictCountWidth-1:0]                  reserve_s2,
+    input logic                                                out_launch,
+    input set_idx_t                                            out_set,
+    input way_idx_t                                            out_way,
+    input logic                                                evict_s3,
+    input logic                                                evict_data_valid_s6,
+    input logic                                                out_data_valid,
+    input logic                                                out_offer,
+    input set_idx_t                                            out_lane_set,
+    input logic                                                out_gnt,
+    input logic                                                out_head_valid,
+    input logic                                                out_report_room,
+    input way_mask_t                                           out_pend_ways,
+    input way_mask_t                                           out_skip_s1,
+    input logic                                                out_match_s1,
+    input logic                                                out_alloc_valid,
+    input line_addr_t                                          out_alloc_line,
+    input evict_idx_t                                          out_alloc_idx,
+    input evict_match_t                                        evict_match_s1,
+    input logic         [        NumWays-1:0][   TagWidth-1:0] tags_s2
 );
 
   // Slot bounds proved on the arbiter, counted in cycles an offer waits without a grant
@@ -97,11 +110,9 @@ module lnd_tag_pipe_chk
   localparam int ContendedBound = 43;
   localparam int WaitWidth = 6;
 
-  // Read-out lane bounds in cycles
-  localparam int OutWayBound = 15;
-  localparam int OutHoldExtra = 2;
-  localparam int OutStopBound = 7;
-  localparam int OutCountWidth = 9;
+  // A chosen way waits for its offer, the walker source's grant and the slot's way to S3
+  localparam int OutWayBound = OutOfferWait + WalkBound + 3;
+  localparam int OutStages = 3;
 
   logic alloc_s2;
   logic [NumPorts-1:0] waiting_q;
@@ -269,14 +280,6 @@ module lnd_tag_pipe_chk
   ) && (dirty_cleared_s2 == (way_mask_t'(1 << data_op_s2.way) | (out_push_s2 ? out_ways_s2 : '0)))))
   else $error("lnd_tag_pipe: walk cleared a dirty way without a write-back");
 
-  // No slot issues to a set whose walk slot in S2 hands over lines, or with a line still to
-  // read out
-  for (genvar src = 0; src < NumSources; src++) begin : g_out_hold
-    assert property (@(posedge clk) disable iff (!rst_n) src_gnt[src] |->
-        ((out_pending_q[src_set[src]] == '0) && !(out_push_s2 && (src_set[src] == set_s2))))
-    else $error("lnd_tag_pipe: source %0d issued to a set held for read-outs", src);
-  end
-
   // A read-out reads a handed-over way in a bank that no other access uses, and its line
   // meets no other line at the eviction buffer
   assert property (@(posedge clk) disable iff (!rst_n) out_launch |-> out_pending_q[out_set][out_way])
@@ -295,67 +298,190 @@ module lnd_tag_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(evict_data_valid_s6 && out_data_valid))
   else $error("lnd_tag_pipe: read-out line and pipeline line into the eviction buffer at once");
 
-  // Count the lane's hold of a set from its walk slot in S2, and its stops
-  logic [OutCountWidth-1:0] out_hold_cycles_q;
-  logic [OutCountWidth-1:0] out_hold_limit_q;
-  logic [OutCountWidth-1:0] out_stop_cycles_q;
-  logic [OutCountWidth-1:0] out_stops_q;
-  logic [OutCountWidth-1:0] out_ways_q;
-  logic out_hold_all_q;
+  // Lines handed over and not yet live in the eviction buffer, with their set and tags
+  typedef logic [TagWidth-1:0] tag_t;
+
+  way_mask_t               hand_ways_q;
+  set_idx_t                hand_set_q;
+  tag_t      [NumWays-1:0] hand_tags_q;
+  logic                    hand_launch_q;
+  way_idx_t                hand_launch_way_q;
+  way_mask_t               hand_clear;
+  way_mask_t               hand_skip_s1;
+  logic                    hand_hit_s1;
+  way_mask_t               hand_skip_s2_q;
+  logic                    hand_hit_s2_q;
+  tag_t                    tag_s1;
+
+  // Take a way off in the cycle after its allocation, when its entry is live
+  assign hand_clear = hand_launch_q ? way_mask_t'(1 << hand_launch_way_q) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_hold_cycles_q <= '0;
-      out_hold_limit_q <= '0;
-      out_stops_q <= '0;
-      out_ways_q <= '0;
-    end else if (out_push_s2) begin
-      out_hold_cycles_q <= OutCountWidth'(1);
-      out_hold_limit_q <= OutCountWidth'(OutWayBound * $countones(out_ways_s2) + OutHoldExtra);
-      out_stops_q <= '0;
-      out_ways_q <= OutCountWidth'($countones(out_ways_s2));
-    end else if (out_hold_valid) begin
-      if (out_hold_cycles_q != '1) begin
-        out_hold_cycles_q <= out_hold_cycles_q + 1'b1;
-      end
-      if (out_hold_all && !out_hold_all_q && (out_stops_q != '1)) begin
-        out_stops_q <= out_stops_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_hold_all_q <= 1'b0;
-      out_stop_cycles_q <= '0;
+      hand_ways_q   <= '0;
+      hand_launch_q <= 1'b0;
     end else begin
-      out_hold_all_q <= out_hold_all;
-      if (!out_hold_all) begin
-        out_stop_cycles_q <= '0;
-      end else if (out_stop_cycles_q != '1) begin
-        out_stop_cycles_q <= out_stop_cycles_q + 1'b1;
+      hand_launch_q <= out_launch;
+      if (out_push_s2) begin
+        hand_ways_q <= out_ways_s2;
+      end else begin
+        hand_ways_q <= hand_ways_q & ~hand_clear;
       end
     end
   end
 
-  // Set held within its bound
-  assert property (@(posedge clk) disable iff (!rst_n) out_hold_valid |->
-      (out_hold_cycles_q < out_hold_limit_q))
+  always_ff @(posedge clk) begin
+    if (out_launch) begin
+      hand_launch_way_q <= out_way;
+    end
+    if (out_push_s2) begin
+      hand_set_q  <= set_s2;
+      hand_tags_q <= tags_s2;
+    end
+  end
+
+  // Find the handed-over ways of the S1 slot's set, and whether its line is one of them
+  assign tag_s1 = tag_t'(slot_s1.hdr.line_addr >> (LineAddrWidth - TagWidth));
+  assign hand_skip_s1 = (set_s1 == hand_set_q) ? hand_ways_q : '0;
+
+  always_comb begin
+    hand_hit_s1 = 1'b0;
+    for (int way = 0; way < NumWays; way++) begin
+      if (hand_skip_s1[way] && (hand_tags_q[way] == tag_s1)) begin
+        hand_hit_s1 = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_skip_s2_q <= '0;
+      hand_hit_s2_q  <= 1'b0;
+    end else begin
+      hand_skip_s2_q <= valid_s1 ? hand_skip_s1 : '0;
+      hand_hit_s2_q  <= valid_s1 && hand_hit_s1;
+    end
+  end
+
+  // The lane takes a set only once the lines of the last one are live
+  assert property (@(posedge clk) disable iff (!rst_n) out_push_s2 |-> ((hand_ways_q & ~hand_clear) == '0))
+  else $error("lnd_tag_pipe: read-out lane took a set while lines of the last one were pending");
+
+  // Every handed-over line is pending in what S1 sees until its entry is live, and a slot
+  // of its line is marked
+  assert property (@(posedge clk) disable iff (!rst_n) (hand_ways_q & ~out_pend_ways) == '0)
   else
     $error(
-        "lnd_tag_pipe: read-out lane held its set %0d cycles for %0d ways",
-        out_hold_cycles_q + 1'b1,
-        out_ways_q
+        "lnd_tag_pipe: handed-over way %0h left the pending mask early",
+        hand_ways_q & ~out_pend_ways
     );
+  assert property (@(posedge clk) disable iff (!rst_n) (hand_ways_q != '0) |-> (out_lane_set == hand_set_q))
+  else $error("lnd_tag_pipe: read-out lane set differs from the handed-over set");
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> ((hand_skip_s1 & ~out_skip_s1) == '0))
+  else $error("lnd_tag_pipe: S1 slot sees a handed-over way as not pending");
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && hand_hit_s1) |-> out_match_s1)
+  else $error("lnd_tag_pipe: S1 slot of a pending line not marked");
 
-  // Short stops, at most one per way, with no slot issued
-  assert property (@(posedge clk) disable iff (!rst_n) out_hold_all |->
-      (out_stop_cycles_q < OutCountWidth'(OutStopBound)))
-  else $error("lnd_tag_pipe: S0 stopped for %0d cycles", out_stop_cycles_q + 1'b1);
-  assert property (@(posedge clk) disable iff (!rst_n) out_hold_all |-> (out_hold_valid && !issue_s0))
-  else $error("lnd_tag_pipe: S0 stop outside a read-out, or a slot issued in it");
-  assert property (@(posedge clk) disable iff (!rst_n) out_stops_q <= out_ways_q)
-  else $error("lnd_tag_pipe: %0d stops of S0 for %0d ways read out", out_stops_q, out_ways_q);
+  // The read-out allocates the line of the way it read, and the lookup finds the entry from
+  // the next cycle on
+  assert property (@(posedge clk) disable iff (!rst_n) out_alloc_valid |-> ($past(
+      out_launch
+  ) && hand_ways_q[hand_launch_way_q] &&
+      (out_alloc_line[LineAddrWidth-1-:TagWidth] == hand_tags_q[hand_launch_way_q]) && (set_of(
+      out_alloc_line, SetBits
+  ) == hand_set_q)))
+  else $error("lnd_tag_pipe: read-out allocated another line than the way it read");
+
+  logic       [OutStages-2:0] live_valid_q;
+  line_addr_t [OutStages-2:0] live_line_q;
+  evict_idx_t [OutStages-2:0] live_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_valid_q <= '0;
+    end else begin
+      live_valid_q <= {live_valid_q[OutStages-3:0], out_alloc_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    live_line_q <= {live_line_q[OutStages-3:0], out_alloc_line};
+    live_idx_q  <= {live_idx_q[OutStages-3:0], out_alloc_idx};
+  end
+
+  for (genvar age = 0; age < OutStages - 1; age++) begin : g_out_live
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (valid_s1 && live_valid_q[age] && (slot_s1.hdr.line_addr == live_line_q[age])) |->
+        ((evict_match_s1.hit_full || evict_match_s1.hit_partial) &&
+         (evict_match_s1.idx == live_idx_q[age])))
+    else
+      $error(
+          "lnd_tag_pipe: eviction lookup missed a read-out line allocated %0d cycles ago", age + 1
+      );
+  end
+
+  // No victim, install or walk write-back in a pending way, and no allocation, write around,
+  // re-arm or DRAM read for a slot of a pending line that does not hit
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_s2 |-> !hand_skip_s2_q[victim_way_s2])
+  else $error("lnd_tag_pipe: victim in pending way %0d", victim_way_s2);
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_s2 && (slot_s2.kind == SlotInstall)) |->
+      !hand_skip_s2_q[slot_s2.way])
+  else $error("lnd_tag_pipe: install into pending way %0d", slot_s2.way);
+  assert property (@(posedge clk) disable iff (!rst_n) (walk_s2 && (dirty_cleared_s2 != '0)) |->
+      ((dirty_cleared_s2 & hand_skip_s2_q) == '0))
+  else $error("lnd_tag_pipe: walk slot wrote back a pending way");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (valid_s2 && hand_hit_s2_q && !hit_s2 && (slot_s2.kind != SlotWalk)) |->
+      (!evict_alloc_valid_s2 && !(op_valid_s2 &&
+      ((op_s2.op == MshrOpAlloc) || (op_s2.op == MshrOpRearm)))))
+  else $error("lnd_tag_pipe: slot of a pending line allocated, wrote around or re-armed");
+
+  // A granted lane slot enters no stage, and in its S3 cycle the lane reads its chosen way
+  // unless it read one out since the grant
+  logic [OutStages-1:0] out_gnt_q;
+  logic [OutStages-1:0] out_launch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_gnt_q    <= '0;
+      out_launch_q <= '0;
+    end else begin
+      out_gnt_q    <= {out_gnt_q[OutStages-2:0], out_gnt};
+      out_launch_q <= {out_launch_q[OutStages-2:0], out_launch};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_gnt |-> (src_gnt[SrcWalk] && out_offer && !walk_take))
+  else $error("lnd_tag_pipe: lane slot granted without its offer, or told to the walker");
+  assert property (@(posedge clk) disable iff (!rst_n) out_gnt_q[0] |-> !valid_s1)
+  else $error("lnd_tag_pipe: lane slot entered S1");
+  assert property (@(posedge clk) disable iff (!rst_n) out_gnt_q[OutStages-1] |->
+      (!da_req_valid_s3 && !evict_s3 && !(da_wr_valid_s6 && (bank_of(
+      da_wr_s6.set
+  ) == bank_of(
+      out_lane_set
+  )))))
+  else $error("lnd_tag_pipe: lane slot's S3 cycle leaves the bank or the line port in use");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_gnt_q[OutStages-1] && (out_launch_q == '0) && out_head_valid) |-> out_launch)
+  else $error("lnd_tag_pipe: lane slot reached S3 and the chosen way was not read");
+
+  // Each chosen way is read out within OutWayBound cycles, not counting cycles in which
+  // its error report would not fit
+  logic [WaitWidth-1:0] out_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wait_q <= '0;
+    end else if (!out_head_valid || out_launch) begin
+      out_wait_q <= '0;
+    end else if (out_report_room && (out_wait_q != '1)) begin
+      out_wait_q <= out_wait_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_wait_q < WaitWidth'(OutWayBound))
+  else $error("lnd_tag_pipe: chosen way waited %0d cycles for its read-out", out_wait_q);
 
   // One prefill slot in flight, popped only by an accepted prefill slot
   assert property (@(posedge clk) disable iff (!rst_n) pf_take |-> (!prefill_s1 && !prefill_s2))

@@ -15,6 +15,9 @@ package lnd_slice_pkg;
   localparam int HalfBytes = LineBytes / BeatsPerLine;
   localparam int GranulesPerHalf = GranulesPerLine / BeatsPerLine;
 
+  // Cycles a read-out waits for a free bank before the lane asks S0 for an empty slot
+  localparam int OutOfferWait = 4;
+
   // Slot sources in priority order, the port queues last
   localparam int SrcInstall = 0;
   localparam int SrcReplay = 1;

@@ -253,7 +253,6 @@ module lnd_tag_pipe
   way_mask_t                     walk_match_s2_q;
   way_mask_t                     walk_dirty_s2_q;
   way_mask_t                     walk_pick_s2_q;
-  logic                          walk_hold_s2_q;
   way_idx_t                      walk_way_s2_q;
   way_mask_t                     evict_sel_s2_q;
   tag_t                          evict_tag_s2;
@@ -292,9 +291,11 @@ module lnd_tag_pipe
   way_mask_t                     walk_out_ways_s2;
   logic                          walk_out_push_s2;
   logic                          out_room;
-  logic                          out_hold_valid;
-  set_idx_t                      out_hold_set;
-  logic                          out_hold_all;
+  logic                          out_offer;
+  set_idx_t                      out_set;
+  logic                          out_gnt_s0;
+  way_mask_t                     out_skip_s1;
+  logic                          out_match_s1;
   logic                          out_data_valid;
   evict_idx_t                    out_data_idx;
   line_data_t                    out_data;
@@ -370,10 +371,8 @@ module lnd_tag_pipe
       .pipe_issue_reject_s2    (reject_s2 && is_port_s2),
       .pipe_issue_port_s2      (slot_s2_q.port),
       .pipe_issue_set_s2       (issue_set_s2_q),
-      .pipe_issue_walk_s2      (valid_s2_q && walk_hold_s2_q),
-      .out_issue_hold_valid    (out_hold_valid),
-      .out_issue_hold_set      (out_hold_set),
-      .out_issue_hold_all      (out_hold_all),
+      .out_issue_offer         (out_offer),
+      .out_issue_set           (out_set),
       .issue_pipe_gnt_s0       (gnt_s0),
       .issue_pipe_valid_s0     (issue_s0),
       .issue_pipe_squash_s0    (squash_s0),
@@ -388,7 +387,9 @@ module lnd_tag_pipe
 
   assign tag_mshr_install_take_s0 = gnt_s0[SrcInstall];
   assign tag_mshr_replay_take_s0 = gnt_s0[SrcReplay];
-  assign tag_walk_take_s0 = gnt_s0[SrcWalk];
+  // A grant of the lane's offer is an empty slot, so the walker keeps its own offer
+  assign out_gnt_s0 = gnt_s0[SrcWalk] && out_offer;
+  assign tag_walk_take_s0 = gnt_s0[SrcWalk] && !out_offer;
   assign slice_xbar_req_issue = gnt_s0[SrcPort+:NumPorts];
 
   // A reject at S2 squashes the younger slot of its queue in S1
@@ -444,7 +445,7 @@ module lnd_tag_pipe
     if (!rst_n) begin
       valid_s1_q <= 1'b0;
     end else begin
-      valid_s1_q <= issue_s0 && !squash_s0;
+      valid_s1_q <= issue_s0 && !squash_s0 && !out_gnt_s0;
     end
   end
 
@@ -503,6 +504,7 @@ module lnd_tag_pipe
       .pipe_lookup_line_s1        (slot_s1_q.hdr.line_addr),
       .pipe_lookup_mask_s1        (slot_s1_q.hdr.mask),
       .pipe_lookup_walk_s1        (slot_s1_q.kind == SlotWalk),
+      .pipe_lookup_skip_s1        (out_skip_s1),
       .pipe_lookup_low_ge_s1      (walk_low_ge_s1_q),
       .pipe_lookup_low_le_s1      (walk_low_le_s1_q),
       .walk_lookup_cmd            (walk_tag_cmd),
@@ -602,7 +604,6 @@ module lnd_tag_pipe
       walk_match_s2_q   <= walk_match_s1;
       walk_dirty_s2_q   <= walk_dirty_s1;
       walk_pick_s2_q    <= walk_pick_s1;
-      walk_hold_s2_q    <= (slot_s1_q.kind == SlotWalk) && ((walk_dirty_s1 & ~walk_pick_s1) != '0);
       walk_way_s2_q     <= walk_way_s1;
       evict_sel_s2_q    <= evict_sel_s1;
       allocating_s2_q   <= allocating_s1;
@@ -648,6 +649,7 @@ module lnd_tag_pipe
       .squash_s1(squash_s1),
       .slot_s1(slot_s1_q),
       .hit_s1(|hit_s1),
+      .pending_s1(out_match_s1),
       .mshr_hit_s1(mshr_match_s1.hit),
       .mshr_idx_s1(mshr_match_s1.idx),
       .mshr_installed_s1(mshr_match_s1.installed),
@@ -769,6 +771,7 @@ module lnd_tag_pipe
       .pipe_flow_pop_s2         (pop_s2),
       .pipe_flow_installed_s2   (installed_s2),
       .pipe_flow_walk_claim     (walk_claim_q),
+      .pipe_flow_out_alloc      (tag_evict_out_alloc_valid),
       .pipe_flow_rewind         (slice_xbar_req_rewind),
       .mshr_flow_free_count     (mshr_tag_free_count),
       .evict_flow_free_count    (evict_tag_free_count),
@@ -815,6 +818,9 @@ module lnd_tag_pipe
       .pipe_out_set_s2          (set_s2),
       .pipe_out_ways_s2         (walk_out_ways_s2),
       .pipe_out_tags_s2         (tags_s2_q),
+      .pipe_out_set_s1          (issue_set_s1_q),
+      .pipe_out_tag_s1          (tag_of(slot_s1_q.hdr.line_addr)),
+      .pipe_out_gnt_s0          (out_gnt_s0),
       .pipe_out_s3_valid        (tag_data_req_valid_s3),
       .pipe_out_s3_set          (tag_data_req_s3.set),
       .pipe_out_s3_evict        (pipe_s3_evict),
@@ -824,9 +830,10 @@ module lnd_tag_pipe
       .pipe_out_ecc_corr_s5     (pipe_ecc_corr_s5),
       .out_pipe_room            (out_room),
       .out_pipe_busy            (tag_walk_busy),
-      .out_pipe_hold_valid      (out_hold_valid),
-      .out_pipe_hold_set        (out_hold_set),
-      .out_pipe_hold_all        (out_hold_all),
+      .out_pipe_offer           (out_offer),
+      .out_pipe_set             (out_set),
+      .out_pipe_skip_s1         (out_skip_s1),
+      .out_pipe_match_s1        (out_match_s1),
       .tag_evict_out_alloc_valid(tag_evict_out_alloc_valid),
       .tag_evict_out_alloc_line (tag_evict_out_alloc_line),
       .evict_tag_out_alloc_idx  (evict_tag_out_alloc_idx),

@@ -14,6 +14,7 @@ module lnd_tag_pipe_decide
     input slot_t slot_s1,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic hit_s1,
+    input logic pending_s1,
     input logic mshr_hit_s1,
     input mshr_idx_t mshr_idx_s1,
     input logic mshr_installed_s1,
@@ -109,6 +110,7 @@ module lnd_tag_pipe_decide
     logic replay_served;
     logic miss_hazard;
     logic miss_evict;
+    logic line_wait;
   } slot_case_t;
 
   // MSHR update prepared at S1
@@ -167,14 +169,15 @@ module lnd_tag_pipe_decide
     fetch = !(write_s1 && slot_s1.hdr.stash && full_line_s1);
     case_s1.merge = port_s1 && mshr_hit_s1 && !shared_s1;
     case_s1.hit = port_s1 && (!mshr_hit_s1 || shared_s1) && hit_s1;
-    case_s1.around = write_s1 && !mshr_hit_s1 && !hit_s1 && !allocating_s1;
+    case_s1.around = write_s1 && !mshr_hit_s1 && !hit_s1 && !allocating_s1 && !pending_s1;
     case_s1.pf_done = prefill_s1 && (hit_s1 || mshr_hit_s1 || !allocating_s1);
-    case_s1.miss = (port_s1 && !mshr_hit_s1 && !hit_s1 && !(write_s1 && !allocating_s1)) ||
-        (prefill_s1 && !hit_s1 && !mshr_hit_s1 && allocating_s1);
+    case_s1.miss = ((port_s1 && !mshr_hit_s1 && !hit_s1 && !(write_s1 && !allocating_s1)) ||
+        (prefill_s1 && !hit_s1 && !mshr_hit_s1 && allocating_s1)) && !pending_s1;
     case_s1.replay_served = slot_s1.ack || slot_s1.prefill || slot_s1.fill_err ||
         slot_s1.buffered || hit_s1;
     case_s1.miss_hazard = (evict_partial_s1 && fetch) || (allocating_s1 && !victim_found_s1);
     case_s1.miss_evict = allocating_s1 && victim_dirty_s1;
+    case_s1.line_wait = pending_s1 && !hit_s1;
   end
 
   // Prepare the MSHR update: the operation, and the entry unless a new one is
@@ -190,7 +193,7 @@ module lnd_tag_pipe_decide
     end else if (slot_s1.kind == SlotReplay) begin
       if (case_s1.replay_served) begin
         plan_s1.op = MshrOpPop;
-      end else if (evict_partial_s1) begin
+      end else if (evict_partial_s1 || pending_s1) begin
         plan_s1.op = MshrOpRetry;
       end else begin
         plan_s1.op = MshrOpRearm;
@@ -280,7 +283,8 @@ module lnd_tag_pipe_decide
   assign tag_evict_alloc_valid_s2 = walk_write_back_s2 || (case_s2_q.around && evict_avail_s2) ||
       (case_s2_q.miss && miss_ok_s2 && case_s2_q.miss_evict);
   assign accept_s2 = is_install_s2 || is_walk_s2 ||
-      (is_replay_s2 && (case_s2_q.replay_served || !evict_match_s2.hit_partial)) ||
+      (is_replay_s2 && (case_s2_q.replay_served ||
+      (!evict_match_s2.hit_partial && !case_s2_q.line_wait))) ||
       case_s2_q.pf_done || (case_s2_q.merge && merge_ok_s2) || case_s2_q.hit ||
       (case_s2_q.around && evict_avail_s2) || (case_s2_q.miss && miss_ok_s2);
 

@@ -37,6 +37,7 @@ module lnd_tag_pipe_flow
     input logic pipe_flow_pop_s2,
     input logic pipe_flow_installed_s2,
     input logic pipe_flow_walk_claim,
+    input logic pipe_flow_out_alloc,
     input logic [NumPorts-1:0] pipe_flow_rewind,
     // pools and response queues
     input logic [MshrCountWidth-1:0] mshr_flow_free_count,
@@ -72,8 +73,9 @@ module lnd_tag_pipe_flow
   logic [NumSources-1:0][NumPorts-1:0] src_take_two_s0;
 
   // Wake queues rejected on a line hazard when an MSHR, a target or an eviction
-  // entry frees up
-  assign wake_s2 = (pipe_flow_valid_s2 && (pipe_flow_pop_s2 || pipe_flow_installed_s2)) || evict_flow_retire_valid;
+  // entry frees up, or when a read-out line gets its eviction entry
+  assign wake_s2 = (pipe_flow_valid_s2 && (pipe_flow_pop_s2 || pipe_flow_installed_s2)) ||
+      evict_flow_retire_valid || pipe_flow_out_alloc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

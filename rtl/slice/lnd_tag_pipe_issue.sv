@@ -40,11 +40,9 @@ module lnd_tag_pipe_issue
     input  logic                                            pipe_issue_reject_s2,
     input  port_idx_t                                       pipe_issue_port_s2,
     input  set_idx_t                                        pipe_issue_set_s2,
-    input  logic                                            pipe_issue_walk_s2,
-    // sets and banks held for the read-out lane
-    input  logic                                            out_issue_hold_valid,
-    input  set_idx_t                                        out_issue_hold_set,
-    input  logic                                            out_issue_hold_all,
+    // empty slot asked for by the read-out lane
+    input  logic                                            out_issue_offer,
+    input  set_idx_t                                        out_issue_set,
     // chosen slot
     output logic          [NumSources-1:0]                  issue_pipe_gnt_s0,
     output logic                                            issue_pipe_valid_s0,
@@ -93,8 +91,9 @@ module lnd_tag_pipe_issue
     issue_pipe_port_s0[SrcReplay] = mshr_issue_replay.target.port;
     issue_pipe_halves_s0[SrcReplay] = mshr_issue_replay.target.halves;
 
-    src_offer_s0[SrcWalk] = walk_issue_valid;
-    src_set_s0[SrcWalk] = set_idx(set_line(walk_issue_slot.set));
+    // The read-out lane offers on the walker's source, ahead of the walker
+    src_offer_s0[SrcWalk] = out_issue_offer || walk_issue_valid;
+    src_set_s0[SrcWalk] = out_issue_offer ? out_issue_set : set_idx(set_line(walk_issue_slot.set));
     issue_pipe_rsp_s0[SrcWalk] = 1'b0;
     issue_pipe_port_s0[SrcWalk] = '0;
     issue_pipe_halves_s0[SrcWalk] = '0;
@@ -122,16 +121,7 @@ module lnd_tag_pipe_issue
     end
   end
 
-  // Hold every source off a set whose lines a walk slot in S2 or the read-out lane may still
-  // read out, so that no slot changes or reuses them first, and off every set while a
-  // read-out has waited long
-  always_comb begin
-    for (int src = 0; src < NumSources; src++) begin
-      src_valid_s0[src] = src_offer_s0[src] && !out_issue_hold_all &&
-          !(pipe_issue_walk_s2 && (src_set_s0[src] == pipe_issue_set_s2)) &&
-          !(out_issue_hold_valid && (src_set_s0[src] == out_issue_hold_set));
-    end
-  end
+  assign src_valid_s0 = src_offer_s0;
 
   // Arbitrate
   lnd_tag_pipe_arb #(

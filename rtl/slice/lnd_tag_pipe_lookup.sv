@@ -12,6 +12,7 @@ module lnd_tag_pipe_lookup
     input  line_addr_t                             pipe_lookup_line_s1,
     input  way_mask_t                              pipe_lookup_mask_s1,
     input  logic                                   pipe_lookup_walk_s1,
+    input  way_mask_t                              pipe_lookup_skip_s1,
     input  logic                                   pipe_lookup_low_ge_s1,
     input  logic                                   pipe_lookup_low_le_s1,
     // The clean and invalidate bits act at S2, and the set part of the range at S0
@@ -58,6 +59,7 @@ module lnd_tag_pipe_lookup
   logic       victim_fwd_dirty_s1;
   rrpv_vec_t  victim_fwd_rrpv_s1;
   way_mask_t  victim_pick_s1;
+  way_mask_t  victim_mask_s1;
 
   assign tag_s1 = tag_t'(pipe_lookup_line_s1 >> (LineAddrWidth - TagWidth));
   assign lo_tag = tag_t'(walk_lookup_cmd.lo >> (LineAddrWidth - TagWidth));
@@ -98,7 +100,8 @@ module lnd_tag_pipe_lookup
         MatchReclaim: in_scope = walk_lookup_cmd.reclaim_ways[owner][way];
         default: in_scope = 1'b0;
       endcase
-      lookup_pipe_walk_match_s1[way] = state_s1.valid[way] && pipe_lookup_mask_s1[way] && in_scope;
+      lookup_pipe_walk_match_s1[way] = state_s1.valid[way] && pipe_lookup_mask_s1[way] &&
+          !pipe_lookup_skip_s1[way] && in_scope;
     end
     walk_dirty_s1 = lookup_pipe_walk_match_s1 & state_s1.dirty;
     walk_pick_s1 = walk_dirty_s1 & ~(walk_dirty_s1 - 1'b1);
@@ -111,13 +114,16 @@ module lnd_tag_pipe_lookup
   end
 
   assign lookup_pipe_walk_dirty_s1 = walk_dirty_s1;
-  assign lookup_pipe_walk_pick_s1  = walk_pick_s1;
+  assign lookup_pipe_walk_pick_s1 = walk_pick_s1;
+
+  // Leave out the ways whose lines wait in the read-out lane
+  assign victim_mask_s1 = pipe_lookup_mask_s1 & ~pipe_lookup_skip_s1;
 
   // Choose the victim from both the RAM state and the forwarded state, so that
   // the forward select comes last
   lnd_tag_pipe_victim u_victim_ram (
       .state_victim_state_s1(ram_lookup_state_s1),
-      .req_victim_mask_s1   (pipe_lookup_mask_s1),
+      .req_victim_mask_s1   (victim_mask_s1),
       .victim_tag_found_s1  (victim_ram_found_s1),
       .victim_tag_pick_s1   (victim_ram_pick_s1),
       .victim_tag_way_s1    (victim_ram_way_s1),
@@ -127,7 +133,7 @@ module lnd_tag_pipe_lookup
 
   lnd_tag_pipe_victim u_victim_fwd (
       .state_victim_state_s1(fwd_lookup_state),
-      .req_victim_mask_s1   (pipe_lookup_mask_s1),
+      .req_victim_mask_s1   (victim_mask_s1),
       .victim_tag_found_s1  (victim_fwd_found_s1),
       .victim_tag_pick_s1   (victim_fwd_pick_s1),
       .victim_tag_way_s1    (victim_fwd_way_s1),

@@ -16,6 +16,10 @@ module lnd_tag_pipe_readout
     input  set_idx_t                                pipe_out_set_s2,
     input  way_mask_t                               pipe_out_ways_s2,
     input  logic       [ NumWays-1:0][TagWidth-1:0] pipe_out_tags_s2,
+    // slot at S1, and the grant of the lane's slot offer at S0
+    input  set_idx_t                                pipe_out_set_s1,
+    input  logic       [TagWidth-1:0]               pipe_out_tag_s1,
+    input  logic                                    pipe_out_gnt_s0,
     // data array and eviction buffer use of the pipeline
     input  logic                                    pipe_out_s3_valid,
     input  set_idx_t                                pipe_out_s3_set,
@@ -24,12 +28,13 @@ module lnd_tag_pipe_readout
     input  set_idx_t                                pipe_out_s6_set,
     input  logic                                    pipe_out_ecc_err_s5,
     input  logic                                    pipe_out_ecc_corr_s5,
-    // state seen by S0, S2 and the walker
+    // state seen by S0, S1, S2 and the walker
     output logic                                    out_pipe_room,
     output logic                                    out_pipe_busy,
-    output logic                                    out_pipe_hold_valid,
-    output set_idx_t                                out_pipe_hold_set,
-    output logic                                    out_pipe_hold_all,
+    output logic                                    out_pipe_offer,
+    output set_idx_t                                out_pipe_set,
+    output way_mask_t                               out_pipe_skip_s1,
+    output logic                                    out_pipe_match_s1,
     // eviction buffer
     output logic                                    tag_evict_out_alloc_valid,
     output line_addr_t                              tag_evict_out_alloc_line,
@@ -51,8 +56,9 @@ module lnd_tag_pipe_readout
 );
 
   localparam slice_idx_t SliceBits = slice_idx_t'(SliceIndex);
-  localparam int WaitWidth = 4;
-  localparam logic [WaitWidth-1:0] HoldWait = WaitWidth'(8);
+  localparam int WaitWidth = $clog2(OutOfferWait + 1);
+  localparam logic [WaitWidth-1:0] OfferWait = WaitWidth'(OutOfferWait);
+  localparam int BubbleStages = 3;
   localparam int ReportDepth = 4;
   localparam int ReportCountWidth = $clog2(ReportDepth + 1);
   localparam logic [ReportCountWidth:0] ReportLimit = (ReportCountWidth + 1)'(ReportDepth);
@@ -97,8 +103,13 @@ module lnd_tag_pipe_readout
   logic                                             report_room;
   logic                                             launch;
   logic        [       WaitWidth-1:0]               wait_q;
+  logic        [    BubbleStages-1:0]               bubble_q;
+  way_mask_t                                        pend_ways;
+  logic                                             pend_set_s1;
+  way_mask_t                                        tag_match_s1;
 
   logic                                             alloc_valid_q;
+  way_mask_t                                        alloc_pick_q;
   line_addr_t                                       alloc_line_q;
   logic                                             flight_valid_q;
   evict_idx_t                                       flight_idx_q;
@@ -192,33 +203,56 @@ module lnd_tag_pipe_readout
     end
   end
 
-  // Count the cycles a chosen way waits. After a while S0 issues no slot, so that the
-  // S3 accesses, S6 writes, line transfers and reports that block it drain.
+  // Count the cycles a chosen way waits, up to the offer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
     end else if (!head_valid_q || launch) begin
       wait_q <= '0;
-    end else if (wait_q != HoldWait) begin
+    end else if (wait_q != OfferWait) begin
       wait_q <= wait_q + 1'b1;
     end
   end
 
+  // Track granted slots on their way to S3
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bubble_q <= '0;
+    end else begin
+      bubble_q <= {bubble_q[BubbleStages-2:0], pipe_out_gnt_s0};
+    end
+  end
+
+  // Ask S0 for an empty slot once the chosen way has waited, so that its S3 cycle leaves
+  // the bank and the line port free. Offer no second slot while one is on its way.
+  assign out_pipe_offer = head_valid_q && (wait_q == OfferWait) && report_room && (bubble_q == '0);
+  assign out_pipe_set = set_q;
+
   assign out_pipe_room = !valid_q;
   assign out_pipe_busy = valid_q || alloc_valid_q;
-  assign out_pipe_hold_valid = valid_q;
-  assign out_pipe_hold_set = set_q;
-  assign out_pipe_hold_all = wait_q == HoldWait;
+
+  // Keep a way pending until its eviction entry is live for the S1 lookups
+  assign pend_ways = (valid_q ? ways_q : '0) | (alloc_valid_q ? alloc_pick_q : '0);
+  assign pend_set_s1 = (valid_q || alloc_valid_q) && (pipe_out_set_s1 == set_q);
+
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      tag_match_s1[way] = tags_q[way] == pipe_out_tag_s1;
+    end
+  end
+
+  assign out_pipe_skip_s1   = pend_set_s1 ? pend_ways : '0;
+  assign out_pipe_match_s1  = (out_pipe_skip_s1 & tag_match_s1) != '0;
 
   // Offer the way to its bank, and read it
   assign tag_data_out_offer = offer_q;
   assign tag_data_out_valid = launch;
-  assign tag_data_out_set = set_q;
-  assign tag_data_out_way = head_way_q;
+  assign tag_data_out_set   = set_q;
+  assign tag_data_out_way   = head_way_q;
 
-  // Allocate the reserved entry a cycle later, from registers. The walker and the lookups
-  // see the entry live before they may need it, because the lane counts as busy and holds
-  // the set until then.
+  // Allocate the reserved entry a cycle later, from registers. The way stays pending and
+  // the lane busy in that cycle, so the walker and the lookups see the entry live before
+  // they may need it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_valid_q  <= 1'b0;
@@ -233,6 +267,7 @@ module lnd_tag_pipe_readout
 
   always_ff @(posedge clk) begin
     if (launch) begin
+      alloc_pick_q <= head_pick_q;
       alloc_line_q <= head_line_q;
     end
     if (alloc_valid_q) begin
