@@ -787,6 +787,142 @@ task automatic test_hits_under_walk();
   test_end();
 endtask
 
+// Requests to the lines of a flush while they wait in the read-out lane. Hits to other sets of
+// the bank keep it busy, so that the lane asks for empty slots. A clean leaves the lines valid and
+// the requests hit them; an invalidating clean makes them miss, and the misses must wait until
+// each line is in the eviction buffer.
+task automatic test_walk_pending_lines();
+  localparam part_id_t WalkPart = 3'd2;
+  localparam part_id_t HotPart = 3'd3;
+  localparam part_id_t OtherPart = 3'd4;
+  localparam int DirtyWays = 12;
+  localparam int HotLines = 12;
+  test_begin("walk_pending_lines");
+  for (int variant = 0; variant < 2; variant++) begin
+    line_addr_t walked[DirtyWays];
+    line_addr_t hot[HotLines];
+    int unsigned set;
+    int unsigned hot_sets;
+    int unsigned grants;
+    int unsigned rejects;
+    int unsigned pending_hits;
+    int unsigned sent;
+    int cycles;
+    bit invalidate;
+    bit walking;
+    bit ok;
+    maint_cmd_t cmd;
+    longint unsigned since;
+    invalidate = variant == 0;
+    start_empty();
+    memory_fixed(60);
+
+    // Dirty lines of the flushed partition in the last set, so that no first visit of the walk
+    // leaves the bank a free cycle while they are read out, and clean hot lines in other sets of
+    // its bank
+    set = SetsPerSlice - 1;
+    for (int way = 0; way < DirtyWays; way++) begin
+      walked[way] = fresh_line(set);
+      place(way % NumPorts, walked[way], way, WalkPart, 1'b1);
+    end
+    hot_sets = SetsPerSlice / lnd_slice_pkg::NumBanks - 1;
+    if (hot_sets > HotLines) hot_sets = HotLines;
+    for (int index = 0; index < HotLines; index++) begin
+      hot[index] =
+          fresh_line((set + lnd_slice_pkg::NumBanks * (1 + index % hot_sets)) % SetsPerSlice);
+      place(index % NumPorts, hot[index], DirtyWays + index / hot_sets, HotPart, 1'b0);
+    end
+    wait_idle(20000, ok);
+    expect_true(ok, "setup did not finish");
+
+    cmd = walk_cmd(MatchPart, 1'b1, invalidate);
+    cmd.part = WalkPart;
+    since = cycle;
+    walking = 1'b1;
+    grants = 0;
+    rejects = 0;
+    pending_hits = 0;
+    sent = 0;
+    fork
+      begin
+        run_walk(cmd, 4 * SetsPerSlice + 4000, cycles);
+        walking = 1'b0;
+      end
+      begin
+        int next;
+        next = 0;
+        while (walking) begin
+          for (int port = 0; port < NumPorts; port++) begin
+            if (port != 2 && port_load(port) < 12) begin
+              void'(send_read(port, hot[next++%HotLines], 2'b01, AllWays, HotPart));
+            end
+          end
+          tick();
+        end
+      end
+      begin
+        // Send reads, partial writes and consume-once reads of the walked lines while the lane
+        // holds their set
+        while (walking) begin
+          if (u_slice.u_tag_pipe.u_readout.valid_q && port_load(2) < 4) begin
+            line_addr_t line;
+            line = walked[below(DirtyWays)];
+            case (below(
+                3
+            ))
+              0: void'(send_read(2, line, BothHalves, AllWays, OtherPart));
+              1: void'(send_write(2, line, rand_line(), rand_partial_strb(), AllWays, OtherPart));
+              default: void'(send_read(2, line, 2'b01, AllWays, OtherPart, 1'b1));
+            endcase
+            sent++;
+          end
+          tick();
+        end
+      end
+      begin
+        while (walking) begin
+          if (u_slice.u_tag_pipe.out_gnt_s0) grants++;
+          if (u_slice.u_tag_pipe.valid_s2_q && !u_slice.u_tag_pipe.accept_s2 &&
+              u_slice.u_tag_pipe.u_decide.case_s2_q.line_wait) begin
+            rejects++;
+          end
+          if (u_slice.u_tag_pipe.valid_s1_q && u_slice.u_tag_pipe.out_match_s1 &&
+              (u_slice.u_tag_pipe.hit_s1 != '0)) begin
+            pending_hits++;
+          end
+          tick();
+        end
+      end
+    join
+    wait_idle(40000, ok);
+    expect_true(ok, "traffic did not finish after the walk");
+    $display("%s: %s, %0d requests to lines in the lane, %0d hits, %0d rejects, %0d lane slots",
+             name, invalidate ? "invalidating clean" : "clean", sent, pending_hits, rejects,
+             grants);
+
+    // Every walked line went to DRAM and the lane asked for slots. Valid lines in the lane were
+    // hit, and with the lines invalid the misses waited.
+    foreach (walked[way]) begin
+      expect_true(writebacks_of_line(walked[way], since) >= 1, $sformatf(
+                  "walked line %h not written back", walked[way]));
+    end
+    expect_true(sent > 0, "no request reached a line in the lane");
+    expect_true(grants > 0, "the lane asked for no slot under a busy bank");
+    if (invalidate) begin
+      expect_true(rejects > 0, "no miss to a line in the lane waited");
+      tick(4);
+      expect_true(slice_ctrl_occ[WalkPart] == 0, $sformatf(
+                  "partition %0d owns %0d lines after the invalidating clean",
+                  WalkPart,
+                  slice_ctrl_occ[WalkPart]
+                  ));
+    end else begin
+      expect_true(pending_hits > 0, "no request hit a valid line in the lane");
+    end
+  end
+  test_end();
+endtask
+
 // A flush and the refused dirty misses of three ports wait together for eviction entries, which
 // free one at a time as the test hands B responses back; the entries go to both in turn, so the
 // walk ends while the misses go on completing
