@@ -122,7 +122,6 @@ bind lnd_tag_pipe lnd_tag_pipe_chk #(
     .out_lane_set        (out_set),
     .out_gnt             (out_gnt_s0),
     .out_head_valid      (u_readout.head_valid_q),
-    .out_report_room     (u_readout.report_room),
     .out_pend_ways       (u_readout.pend_ways),
     .out_skip_s1         (out_skip_s1),
     .out_match_s1        (out_match_s1),

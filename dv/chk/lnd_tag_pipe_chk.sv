@@ -93,7 +93,6 @@ module lnd_tag_pipe_chk
     input set_idx_t                                            out_lane_set,
     input logic                                                out_gnt,
     input logic                                                out_head_valid,
-    input logic                                                out_report_room,
     input way_mask_t                                           out_pend_ways,
     input way_mask_t                                           out_skip_s1,
     input logic                                                out_match_s1,
@@ -110,8 +109,9 @@ module lnd_tag_pipe_chk
   localparam int ContendedBound = 43;
   localparam int WaitWidth = 6;
 
-  // A chosen way waits for its offer, the walker source's grant and the slot's way to S3
-  localparam int OutWayBound = OutOfferWait + WalkBound + 3;
+  // A chosen way waits for its offer, for the grant of an offer the maintenance source has
+  // waiting, for its own grant and for its slot to reach S3
+  localparam int OutWayBound = OutOfferWait + 2 * WalkBound + 2;
   localparam int OutStages = 3;
 
   logic alloc_s2;
@@ -435,6 +435,10 @@ module lnd_tag_pipe_chk
       (!evict_alloc_valid_s2 && !(op_valid_s2 &&
       ((op_s2.op == MshrOpAlloc) || (op_s2.op == MshrOpRearm)))))
   else $error("lnd_tag_pipe: slot of a pending line allocated, wrote around or re-armed");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (valid_s2 && hand_hit_s2_q && ((slot_s2.kind == SlotPrefill) ||
+      ((slot_s2.kind == SlotPort) && (slot_s2.hdr.write || !hit_s2)))) |-> !accept_s2)
+  else $error("lnd_tag_pipe: write, miss or prefill of a pending line accepted");
 
   // A granted lane slot enters no stage, and in its S3 cycle the lane reads its chosen way
   // unless it read one out since the grant
@@ -453,6 +457,22 @@ module lnd_tag_pipe_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) out_gnt |-> (src_gnt[SrcWalk] && out_offer && !walk_take))
   else $error("lnd_tag_pipe: lane slot granted without its offer, or told to the walker");
+
+  // The maintenance source keeps every offer and its set until the grant, the lane raises its
+  // offer only when the source has none waiting, and no set is handed over while it offers
+  assert property (@(posedge clk) disable iff (!rst_n) (src_valid[SrcWalk] && !src_gnt[SrcWalk]) |=>
+      (src_valid[SrcWalk] && (src_set[SrcWalk] == $past(
+      src_set[SrcWalk]
+  ))))
+  else $error("lnd_tag_pipe: maintenance offer withdrawn or changed before its grant");
+  assert property (@(posedge clk) disable iff (!rst_n) (out_offer && !$past(
+      out_offer
+  )) |-> !$past(
+      src_valid[SrcWalk] && !src_gnt[SrcWalk]
+  ))
+  else $error("lnd_tag_pipe: lane offer raised over a waiting maintenance offer");
+  assert property (@(posedge clk) disable iff (!rst_n) out_push_s2 |-> !out_offer)
+  else $error("lnd_tag_pipe: set handed to the read-out lane while it offers a slot");
   assert property (@(posedge clk) disable iff (!rst_n) out_gnt_q[0] |-> !valid_s1)
   else $error("lnd_tag_pipe: lane slot entered S1");
   assert property (@(posedge clk) disable iff (!rst_n) out_gnt_q[OutStages-1] |->
@@ -466,8 +486,7 @@ module lnd_tag_pipe_chk
       (out_gnt_q[OutStages-1] && (out_launch_q == '0) && out_head_valid) |-> out_launch)
   else $error("lnd_tag_pipe: lane slot reached S3 and the chosen way was not read");
 
-  // Each chosen way is read out within OutWayBound cycles, not counting cycles in which
-  // its error report would not fit
+  // Each chosen way is read out within OutWayBound cycles
   logic [WaitWidth-1:0] out_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -475,7 +494,7 @@ module lnd_tag_pipe_chk
       out_wait_q <= '0;
     end else if (!out_head_valid || out_launch) begin
       out_wait_q <= '0;
-    end else if (out_report_room && (out_wait_q != '1)) begin
+    end else if (out_wait_q != '1) begin
       out_wait_q <= out_wait_q + 1'b1;
     end
   end

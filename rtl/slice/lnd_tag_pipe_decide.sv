@@ -164,20 +164,24 @@ module lnd_tag_pipe_decide
   // port with a read target waiting there could see its reads go backwards.
   assign shared_s1 = mshr_installed_s1 && !mshr_read_ports_s1[slot_s1.port] && hit_s1;
 
+  // Hold back every slot of a line waiting in the read-out lane but a read that hits it, so
+  // that the line is written back as the walk slot left it. A replay waits only to re-arm.
   always_comb begin
     logic fetch;
+    logic wait_line;
     fetch = !(write_s1 && slot_s1.hdr.stash && full_line_s1);
-    case_s1.merge = port_s1 && mshr_hit_s1 && !shared_s1;
-    case_s1.hit = port_s1 && (!mshr_hit_s1 || shared_s1) && hit_s1;
-    case_s1.around = write_s1 && !mshr_hit_s1 && !hit_s1 && !allocating_s1 && !pending_s1;
-    case_s1.pf_done = prefill_s1 && (hit_s1 || mshr_hit_s1 || !allocating_s1);
+    wait_line = pending_s1 && (write_s1 || prefill_s1 || !hit_s1);
+    case_s1.merge = port_s1 && mshr_hit_s1 && !shared_s1 && !wait_line;
+    case_s1.hit = port_s1 && (!mshr_hit_s1 || shared_s1) && hit_s1 && !wait_line;
+    case_s1.around = write_s1 && !mshr_hit_s1 && !hit_s1 && !allocating_s1 && !wait_line;
+    case_s1.pf_done = prefill_s1 && (hit_s1 || mshr_hit_s1 || !allocating_s1) && !wait_line;
     case_s1.miss = ((port_s1 && !mshr_hit_s1 && !hit_s1 && !(write_s1 && !allocating_s1)) ||
-        (prefill_s1 && !hit_s1 && !mshr_hit_s1 && allocating_s1)) && !pending_s1;
+        (prefill_s1 && !hit_s1 && !mshr_hit_s1 && allocating_s1)) && !wait_line;
     case_s1.replay_served = slot_s1.ack || slot_s1.prefill || slot_s1.fill_err ||
         slot_s1.buffered || hit_s1;
     case_s1.miss_hazard = (evict_partial_s1 && fetch) || (allocating_s1 && !victim_found_s1);
     case_s1.miss_evict = allocating_s1 && victim_dirty_s1;
-    case_s1.line_wait = pending_s1 && !hit_s1;
+    case_s1.line_wait = wait_line;
   end
 
   // Prepare the MSHR update: the operation, and the entry unless a new one is

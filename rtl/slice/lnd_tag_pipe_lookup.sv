@@ -100,8 +100,7 @@ module lnd_tag_pipe_lookup
         MatchReclaim: in_scope = walk_lookup_cmd.reclaim_ways[owner][way];
         default: in_scope = 1'b0;
       endcase
-      lookup_pipe_walk_match_s1[way] = state_s1.valid[way] && pipe_lookup_mask_s1[way] &&
-          !pipe_lookup_skip_s1[way] && in_scope;
+      lookup_pipe_walk_match_s1[way] = state_s1.valid[way] && pipe_lookup_mask_s1[way] && in_scope;
     end
     walk_dirty_s1 = lookup_pipe_walk_match_s1 & state_s1.dirty;
     walk_pick_s1 = walk_dirty_s1 & ~(walk_dirty_s1 - 1'b1);

@@ -16,9 +16,10 @@ module lnd_tag_pipe_readout
     input  set_idx_t                                pipe_out_set_s2,
     input  way_mask_t                               pipe_out_ways_s2,
     input  logic       [ NumWays-1:0][TagWidth-1:0] pipe_out_tags_s2,
-    // slot at S1, and the grant of the lane's slot offer at S0
+    // slot at S1, and the maintenance source's walker offer and grant at S0
     input  set_idx_t                                pipe_out_set_s1,
     input  logic       [TagWidth-1:0]               pipe_out_tag_s1,
+    input  logic                                    pipe_out_walk_valid_s0,
     input  logic                                    pipe_out_gnt_s0,
     // data array and eviction buffer use of the pipeline
     input  logic                                    pipe_out_s3_valid,
@@ -101,8 +102,13 @@ module lnd_tag_pipe_readout
 
   logic                                             bank_busy;
   logic                                             report_room;
+  logic                                             report_spare;
   logic                                             launch;
   logic        [       WaitWidth-1:0]               wait_q;
+  logic                                             offer_want;
+  logic                                             slot_offer_q;
+  logic                                             source_wait_q;
+  logic                                             lane_gnt_s0;
   logic        [    BubbleStages-1:0]               bubble_q;
   way_mask_t                                        pend_ways;
   logic                                             pend_set_s1;
@@ -145,7 +151,13 @@ module lnd_tag_pipe_readout
   assign inflight = 2'(alloc_valid_q) + 2'(flight_valid_q) + 2'(line_valid_q);
   assign report_room = (ReportCountWidth + 1)'(report_count) + (ReportCountWidth + 1)'(inflight)
       < ReportLimit;
-  assign launch = head_valid_q && !bank_busy && !pipe_out_s3_evict && report_room;
+  assign report_spare = (ReportCountWidth + 1)'(report_count) + (ReportCountWidth + 1)'(inflight)
+      <= ReportLimit;
+
+  // A granted slot in S3 may read out with the report queue full, because the empty slot's S5
+  // cycle passes one report on before the read-out's own report arrives
+  assign launch = head_valid_q && !bank_busy && !pipe_out_s3_evict &&
+      (report_room || (bubble_q[BubbleStages-1] && report_spare));
 
   // Take a set in while the lane is empty, and let it go with its last read-out
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,20 +227,41 @@ module lnd_tag_pipe_readout
   end
 
   // Track granted slots on their way to S3
+  assign lane_gnt_s0 = pipe_out_gnt_s0 && slot_offer_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bubble_q <= '0;
     end else begin
-      bubble_q <= {bubble_q[BubbleStages-2:0], pipe_out_gnt_s0};
+      bubble_q <= {bubble_q[BubbleStages-2:0], lane_gnt_s0};
     end
   end
 
   // Ask S0 for an empty slot once the chosen way has waited, so that its S3 cycle leaves
-  // the bank and the line port free. Offer no second slot while one is on its way.
-  assign out_pipe_offer = head_valid_q && (wait_q == OfferWait) && report_room && (bubble_q == '0);
+  // the bank and the line port free. Raise the offer only when the maintenance source has
+  // no offer waiting, and hold it with its set until it is granted, so that every offer the
+  // arbiter sees keeps its set until its grant.
+  assign offer_want = head_valid_q && (wait_q == OfferWait) && (bubble_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_wait_q <= 1'b0;
+      slot_offer_q  <= 1'b0;
+    end else begin
+      source_wait_q <= (slot_offer_q || pipe_out_walk_valid_s0) && !pipe_out_gnt_s0;
+      if (lane_gnt_s0) begin
+        slot_offer_q <= 1'b0;
+      end else if (offer_want && !source_wait_q) begin
+        slot_offer_q <= 1'b1;
+      end
+    end
+  end
+
+  assign out_pipe_offer = slot_offer_q;
   assign out_pipe_set = set_q;
 
-  assign out_pipe_room = !valid_q;
+  // Take no set while an entry or an offer of the last one is outstanding
+  assign out_pipe_room = !valid_q && !alloc_valid_q && !slot_offer_q;
   assign out_pipe_busy = valid_q || alloc_valid_q;
 
   // Keep a way pending until its eviction entry is live for the S1 lookups
