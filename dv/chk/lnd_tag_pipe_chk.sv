@@ -111,7 +111,7 @@ module lnd_tag_pipe_chk
 
   // A chosen way waits for its offer, for the grant of an offer the maintenance source has
   // waiting, for its own grant and for its slot to reach S3
-  localparam int OutWayBound = OutOfferWait + 2 * WalkBound + 2;
+  localparam int OutWayBound = OutOfferWait + 2 * WalkBound + 3;
   localparam int OutStages = 3;
 
   logic alloc_s2;

@@ -107,7 +107,6 @@ module lnd_tag_pipe_readout
   logic        [       WaitWidth-1:0]               wait_q;
   logic                                             offer_want;
   logic                                             slot_offer_q;
-  logic                                             source_wait_q;
   logic                                             lane_gnt_s0;
   logic        [    BubbleStages-1:0]               bubble_q;
   way_mask_t                                        pend_ways;
@@ -245,15 +244,11 @@ module lnd_tag_pipe_readout
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      source_wait_q <= 1'b0;
-      slot_offer_q  <= 1'b0;
-    end else begin
-      source_wait_q <= (slot_offer_q || pipe_out_walk_valid_s0) && !pipe_out_gnt_s0;
-      if (lane_gnt_s0) begin
-        slot_offer_q <= 1'b0;
-      end else if (offer_want && !source_wait_q) begin
-        slot_offer_q <= 1'b1;
-      end
+      slot_offer_q <= 1'b0;
+    end else if (lane_gnt_s0) begin
+      slot_offer_q <= 1'b0;
+    end else if (offer_want && (!pipe_out_walk_valid_s0 || pipe_out_gnt_s0)) begin
+      slot_offer_q <= 1'b1;
     end
   end
 
