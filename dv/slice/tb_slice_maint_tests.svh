@@ -923,6 +923,104 @@ task automatic test_walk_pending_lines();
   test_end();
 endtask
 
+// Read-outs of lines with a corrected granule while every port streams hits to lines with a
+// corrected granule too, so that nearly every S5 cycle reports and the lane's report queue runs
+// out of room. The lane's empty slots must still read every line out, and no report is lost.
+task automatic test_readout_reports_under_errors();
+  localparam part_id_t WalkPart = 3'd5;
+  localparam part_id_t HotPart = 3'd3;
+  localparam int DirtyWays = 7;
+  localparam int HotLines = 12;
+  localparam int HotWay = 8;
+  line_addr_t walked[DirtyWays];
+  line_addr_t hot[HotLines];
+  int unsigned set;
+  int unsigned corr_base;
+  int unsigned hot_reads;
+  int unsigned full_cycles;
+  int cycles;
+  bit walking;
+  bit ok;
+  maint_cmd_t cmd;
+  longint unsigned since;
+  test_begin("readout_reports_under_errors");
+  start_empty();
+  memory_fixed(40);
+
+  // Dirty lines of the flushed partition in the last set, so that no first visit follows
+  // them, and clean hot lines in other sets, each with one flipped data bit in granule 0
+  set = SetsPerSlice - 1;
+  for (int way = 0; way < DirtyWays; way++) begin
+    walked[way] = fresh_line(set);
+    place(way % NumPorts, walked[way], way, WalkPart, 1'b1);
+  end
+  for (int index = 0; index < HotLines; index++) begin
+    hot[index] = fresh_line(index % (SetsPerSlice - 1));
+    place(index % NumPorts, hot[index], HotWay, HotPart, 1'b0);
+  end
+  wait_idle(20000, ok);
+  expect_true(ok, "setup did not finish");
+  for (int way = 0; way < DirtyWays; way++) flip_data(set, way, 0, CodeBits'(1) << below(64));
+  for (int index = 0; index < HotLines; index++) begin
+    flip_data(set_index(hot[index]), HotWay, 0, CodeBits'(1) << below(64));
+  end
+
+  // Flush the partition while every port streams single-beat reads of the hot lines
+  cmd = walk_cmd(MatchPart, 1'b1, 1'b1);
+  cmd.part = WalkPart;
+  corr_base = ecc_corr_seen;
+  hot_reads = 0;
+  full_cycles = 0;
+  since = cycle;
+  walking = 1'b1;
+  fork
+    begin
+      run_walk(cmd, 4 * SetsPerSlice + 4000, cycles);
+      walking = 1'b0;
+    end
+    begin
+      int next;
+      next = 0;
+      while (walking) begin
+        for (int port = 0; port < NumPorts; port++) begin
+          if (port_load(port) < 12) begin
+            void'(send_read(port, hot[next++%HotLines], 2'b01, AllWays, HotPart));
+            hot_reads++;
+          end
+        end
+        if (u_slice.u_tag_pipe.u_readout.head_valid_q && !u_slice.u_tag_pipe.u_readout.report_room)
+          full_cycles++;
+        tick();
+      end
+    end
+  join
+  wait_idle(20000, ok);
+  expect_true(ok, "hot reads did not finish after the walk");
+  $display(
+      "%s: flush under corrected hits took %0d cycles, %0d hot reads, %0d cycles a way waited without report room",
+      name, cycles, hot_reads, full_cycles);
+
+  // Each read and each write-back reported its corrected granule once, and every walked line
+  // reached DRAM
+  expect_true(full_cycles > 0, "the lane's report queue never ran out of room");
+  expect_true(ecc_corr_seen - corr_base == hot_reads + DirtyWays, $sformatf(
+              "%0d corrected granules reported, %0d reads and %0d write-backs made",
+              ecc_corr_seen - corr_base,
+              hot_reads,
+              DirtyWays
+              ));
+  foreach (walked[way]) begin
+    expect_true(
+        writebacks_of_line(walked[way], since) == 1, $sformatf(
+        "walked line %h written back %0d times", walked[way], writebacks_of_line(walked[way], since)
+        ));
+  end
+  tick(4);
+  expect_true(slice_ctrl_occ[WalkPart] == 0, $sformatf(
+              "partition %0d owns %0d lines after the flush", WalkPart, slice_ctrl_occ[WalkPart]));
+  test_end();
+endtask
+
 // A flush and the refused dirty misses of three ports wait together for eviction entries, which
 // free one at a time as the test hands B responses back; the entries go to both in turn, so the
 // walk ends while the misses go on completing

@@ -1680,6 +1680,7 @@ task automatic run_tests();
   if (selected("hits_under_walk")) test_hits_under_walk();
   if (selected("walk_under_writebacks")) test_walk_under_writebacks();
   if (selected("walk_pending_lines")) test_walk_pending_lines();
+  if (selected("readout_reports_under_errors")) test_readout_reports_under_errors();
   if (selected("replay_under_hits")) test_replay_under_hits();
   if (selected("merged_write_acks")) test_merged_write_acks();
   if (selected("install_edge_acks")) test_install_edge_acks();
