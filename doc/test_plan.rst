@@ -208,6 +208,11 @@ allocation. The testbench, its plusargs and the details of most tests are in
      - Other partitions' hit share during a flush of four dirty ways in every
        set at 1,024 sets, on eight draws of the hit lines, each at least 0.75
        of the rate without the flush (share and flush time printed)
+   * - ``top_readout_bound``, ``top_readout_bound_1024``
+     - A read hit of one port to a set whose dirty lines a flush reads out of
+       a data array bank that three other ports keep busy with hits. Each
+       read returns its first beat within 58 cycles of its AR handshake, the
+       hit latency plus the issue bound of the interface specification
    * - ``top_walk_traffic``, ``top_walk_traffic_2``, ``top_walk_traffic_3``
      - Clean, invalidate and both of a partition with six dirty ways in every
        set, while every port writes whole and partial lines, reads and
@@ -287,6 +292,9 @@ Requirements and their tests
      - ``top_latency``, ``top_throughput``, ``top_commit_traffic``,
        ``top_maint_perf``, ``top_maint_hit_share``, with the figures in the
        README
+   * - A port request issues within 44 cycles whatever the other ports and a
+       maintenance command do
+     - ``top_readout_bound``, ``top_readout_bound_1024``
 
 Maintenance, prefill, errors and counters
 -----------------------------------------

@@ -1143,6 +1143,7 @@ module tb_top #(
   `include "tb_top_spec_tests.svh"
   `include "tb_top_cover_tests.svh"
   `include "tb_top_wait_tests.svh"
+  `include "tb_top_readout_tests.svh"
 
   // Test selection and summary. Reset falls just after time zero, so that asynchronous resets see
   // an edge whatever state the flops start in.
@@ -1196,6 +1197,7 @@ module tb_top #(
       run_spec_test(test_name, found);
       if (!found) run_cover_test(test_name, found);
       if (!found) run_wait_test(test_name, found);
+      if (!found) run_readout_test(test_name, found);
       if (!found) run_test(test_name);
     end
 
