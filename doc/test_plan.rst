@@ -213,6 +213,13 @@ allocation. The testbench, its plusargs and the details of most tests are in
        a data array bank that three other ports keep busy with hits. Each
        read returns its first beat within 58 cycles of its AR handshake, the
        hit latency plus the issue bound of the interface specification
+   * - ``top_readout_meet``, ``top_readout_meet_2``, ``top_readout_meet_3``
+     - Cleans and flushes of a partition with fifteen dirty ways in two sets,
+       one of them in a data array bank that two other ports keep busy, while
+       two ports read, consume, write whole and partial lines and write around
+       the cache on the lines the command is reading out. At done every line
+       of the scope that was dirty at the command is in DRAM with that data or
+       newer, unless a consume-once read may have dropped it first
    * - ``top_walk_traffic``, ``top_walk_traffic_2``, ``top_walk_traffic_3``
      - Clean, invalidate and both of a partition with six dirty ways in every
        set, while every port writes whole and partial lines, reads and
@@ -268,7 +275,7 @@ Requirements and their tests
        its start remains dirty
      - ``top_maint_ops``, ``top_maint_traffic``, ``top_maint_shrink``,
        ``top_cover_commit_walk``, ``top_maint_evict_race``, the
-       ``top_walk`` tests
+       ``top_walk`` and ``top_readout_meet`` tests
    * - Every request observes a single epoch
      - The epoch proof, ``lnd_port_chk``, the mask probe of
        ``lnd_top_probes``, ``top_epoch``, ``top_commit_traffic``

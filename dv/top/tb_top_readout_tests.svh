@@ -313,11 +313,404 @@ task automatic test_readout_bound();
   progress("readout_bound: done");
 endtask
 
+// Meets: sets whose dirty lines a command reads out, one in the busy bank 0 and one in bank 1
+localparam int MeetBusySet = SetsPerSlice / 2;
+localparam int MeetQuietSet = SetsPerSlice / 2 - 3;
+localparam int MeetTag = 2000;
+localparam int MeetRounds = 6;
+localparam int MeetKinds = 5;
+localparam int MeetRead = 0;
+localparam int MeetConsume = 1;
+localparam int MeetWhole = 2;
+localparam int MeetPartial = 3;
+localparam int MeetAround = 4;
+
+// Kind of each request of walk_log, by index
+int meet_kinds[$];
+
+// Lines dirty when the command was taken, and those whose write-back has since sent its address
+bit meet_armed = 1'b0;
+bit meet_dirty[line_addr_t];
+bit meet_written[line_addr_t];
+
+always @(posedge clk) begin
+  if (meet_armed) begin
+    for (int s = 0; s < NumSlices; s++) begin
+      if (m_axi_awvalid[s] && m_axi_awready[s]) meet_written[line_of(m_axi_awaddr[s])] = 1'b1;
+    end
+  end
+end
+
+// A line of the round, most often one that the command has cleaned or removed and not yet
+// written back, so that the request meets it while its data waits in the data array
+function automatic line_addr_t meet_pick();
+  line_addr_t waiting[$];
+  if (meet_armed && $urandom_range(99) < 70) begin
+    foreach (meet_dirty[line]) begin
+      if (!u_cache_probe.line_dirty(line) && !meet_written.exists(line)) waiting.push_back(line);
+    end
+    if (waiting.size() > 0) return waiting[$urandom_range(waiting.size()-1)];
+  end
+  return walk_lines[$urandom_range(walk_lines.size()-1)];
+endfunction
+
+function automatic string meet_kind_name(int kind);
+  /* verilator no_inline_task */
+  case (kind)
+    MeetRead: return "reads";
+    MeetConsume: return "consume-once reads";
+    MeetWhole: return "whole-line writes";
+    MeetPartial: return "partial writes";
+    default: return "write-around writes";
+  endcase
+endfunction
+
+// Requests of every kind on the dirty lines from one port while the flag is set, logged for the
+// DRAM check of the walk tests
+task automatic meet_stream(int port);
+  while (walk_running) begin
+    walk_req_t request;
+    int kind;
+    int part;
+    int len;
+    logic [AddrWidth-1:0] address;
+    request.port = port;
+    request.line = meet_pick();
+    request.data = random_line();
+    request.strb = '1;
+    request.consume = 1'b0;
+    kind = $urandom_range(MeetKinds - 1);
+    request.write = kind >= MeetWhole;
+    part = kind == MeetAround ? MaintEmpty : MaintPart;
+    address = maint_addr(request.line);
+    len = 1;
+    case (kind)
+      MeetConsume: begin
+        request.consume = 1'b1;
+        part |= WalkConsume;
+      end
+      MeetWhole: if ($urandom_range(1)) part |= MaintStash;
+      MeetPartial: begin
+        request.strb = {$urandom(), $urandom()};
+        if (request.strb == '0 || request.strb == '1) request.strb[0] = ~request.strb[0];
+      end
+      MeetAround: begin
+        if ($urandom_range(1)) request.strb = {$urandom(), $urandom()};
+        if (request.strb == '0) request.strb[0] = 1'b1;
+      end
+      default:   ;
+    endcase
+    if (!request.write && $urandom_range(1)) begin
+      len = 0;
+      address += $urandom_range(1) ? 40'h20 : 40'h0;
+    end
+    request.seq = port_request(
+        port,
+        request.write,
+        $urandom_range(
+            15
+        ),
+        address,
+        len,
+        5,
+        BurstIncr,
+        part,
+        request.write,
+        request.data,
+        request.strb,
+        1'b1
+    );
+    walk_log.push_back(request);
+    meet_kinds.push_back(kind);
+    while (port_backlog[port] + port_reqs[port].size() > WalkBacklog) @(posedge clk);
+    repeat ($urandom_range(2)) @(posedge clk);
+  end
+  port_wait_idle(port);
+endtask
+
+// First cycle at or after a command's acceptance in which a line stopped being dirty in the
+// cache, by the command or a request; -1 if it never did
+function automatic longint meet_handover(line_addr_t line, longint from);
+  longint cleaned;
+  longint removed;
+  cleaned = u_cache_probe.first_clean(line, from);
+  removed = u_cache_probe.first_removal(line, from);
+  if (cleaned < 0) return removed;
+  if (removed < 0) return cleaned;
+  return cleaned < removed ? cleaned : removed;
+endfunction
+
+// First write-back address handshake of a line at or after a cycle, or -1
+function automatic longint meet_write_back(line_addr_t line, longint from);
+  longint first;
+  first = -1;
+  foreach (maint_wb_log[index]) begin
+    if (maint_wb_log[index].line != line || maint_wb_log[index].aw < from) continue;
+    if (first < 0 || maint_wb_log[index].aw < first) first = maint_wb_log[index].aw;
+  end
+  return first;
+endfunction
+
+// One command under meets. Ports 0 and 1 keep bank 0 busy with read hits of another partition,
+// and ports 2 and 3 send requests of every kind to the dirty lines of a bank 0 set and a bank 1
+// set while the command reads them out. Returns the requests that met a line between its
+// hand-over and its write-back.
+task automatic meet_round(string what, logic [1:0] op, int tag, output int met_total);
+  line_addr_t setup_lines[$];
+  int setup_parts[$];
+  bit setup_writes[$];
+  line_addr_t bank_lines[$];
+  line_addr_t found[$];
+  longint handover[$];
+  int met[MeetKinds];
+  int sent[MeetKinds];
+  bit gone[line_addr_t];
+  bit touched[line_addr_t];
+  bit consumed[line_addr_t];
+  longint accept;
+  longint done;
+  int dirty;
+  int skipped;
+  int stale;
+  int wrong;
+  int stray;
+  walk_lines.delete();
+  walk_kind.delete();
+  walk_consumable.delete();
+  walk_start_data.delete();
+  walk_start_known.delete();
+  walk_log.delete();
+  meet_kinds.delete();
+  walk_messages = 0;
+
+  // Dirty lines of the flushed partition in ways 0-14 of both sets
+  walk_add(MeetBusySet, tag, ReadoutDirtyWays, WalkOwn, ReadoutDirtyWays);
+  walk_add(MeetQuietSet, tag, ReadoutDirtyWays, WalkOwn, ReadoutDirtyWays);
+  foreach (walk_lines[index]) begin
+    setup_lines.push_back(walk_lines[index]);
+    setup_parts.push_back(MaintPart | MaintStash);
+    setup_writes.push_back(1'b1);
+  end
+  maint_issue(setup_lines, setup_parts, setup_writes);
+  found = u_cache_probe.dirty_lines(MaintPart);
+  check(found.size() == walk_lines.size(), $sformatf(
+        "%s: all %0d lines of the flushed partition dirty before the command, %0d are",
+        what,
+        walk_lines.size(),
+        found.size()
+        ));
+  foreach (walk_lines[index]) begin
+    line_data_t data;
+    line_strb_t known;
+    model.settled_line(walk_lines[index], data, known);
+    walk_start_data.push_back(data);
+    walk_start_known.push_back(known);
+    u_cache_probe.watch_line(walk_lines[index]);
+  end
+
+  // The DRAM comparison must find every dirty line not yet written back
+  stray = 0;
+  foreach (walk_lines[index]) if (walk_dram_wrong(index, cycle) == 0) stray++;
+  check(stray == 0, $sformatf("%s: %0d dirty lines match DRAM before the command", what, stray));
+
+  // Bank 0 hit lines of the other partition outside the busy set
+  for (int slice = 0; slice < NumSlices; slice++) begin
+    for (int set = 0; set < SetsPerSlice; set += DataBanks) begin
+      if (set != MeetBusySet)
+        bank_lines.push_back(line_of(line_address(slice, set, ReadoutReadTag)));
+    end
+  end
+
+  // Command under the traffic
+  maint_wb_log.delete();
+  maint_wb_logging = 1'b1;
+  maint_running = 1'b1;
+  walk_running = 1'b1;
+  fork
+    maint_read_stream(0, bank_lines);
+    maint_read_stream(1, bank_lines);
+    meet_stream(2);
+    meet_stream(3);
+    begin
+      repeat ($urandom_range(60, 10)) @(posedge clk);
+      meet_dirty.delete();
+      meet_written.delete();
+      maint_start(maint_word(op, 1'b0, MaintPart), accept);
+      foreach (walk_lines[index]) begin
+        if (u_cache_probe.line_dirty(walk_lines[index])) meet_dirty[walk_lines[index]] = 1'b1;
+      end
+      meet_armed = 1'b1;
+      maint_wait_irq(100000, done);
+      meet_armed = 1'b0;
+      repeat ($urandom_range(60)) @(posedge clk);
+      maint_running = 1'b0;
+      walk_running  = 1'b0;
+    end
+  join
+  maint_expect_status(MaintIrqDone, MaintIrqErr, what);
+  wait_quiet();
+  maint_wb_logging = 1'b0;
+
+  // Requests whose address handshake fell between a line's hand-over and its write-back
+  met = '{default: 0};
+  sent = '{default: 0};
+  foreach (walk_lines[index]) begin
+    walk_state_t then;
+    then = walk_state_at(walk_lines[index], accept);
+    handover.push_back(then.cached && then.dirty ? meet_handover(walk_lines[index], accept) : -1);
+  end
+  foreach (walk_log[request]) begin
+    longint issued;
+    longint finished;
+    walk_times(walk_log[request], issued, finished);
+    sent[meet_kinds[request]]++;
+    foreach (walk_lines[index]) begin
+      longint written;
+      if (walk_lines[index] != walk_log[request].line || handover[index] < 0) continue;
+      written = meet_write_back(walk_lines[index], handover[index]);
+      if (issued >= handover[index] && written >= 0 && issued <= written) begin
+        met[meet_kinds[request]]++;
+      end
+    end
+  end
+  met_total = 0;
+  for (int kind = 0; kind < MeetKinds; kind++) begin
+    $display("%s: %0d %s, %0d of them between a line's hand-over and its write-back", what,
+             sent[kind], meet_kind_name(kind), met[kind]);
+    met_total += met[kind];
+  end
+
+  // Every line dirty at the command is in DRAM with its data then or newer, unless a
+  // consume-once read that may have been ordered ahead of the command dropped it. Lines no
+  // request touched since are clean, or gone after an invalidating command.
+  walk_touched(accept, touched, consumed);
+  dirty   = 0;
+  skipped = 0;
+  stale   = 0;
+  wrong   = 0;
+  foreach (walk_lines[index]) begin
+    walk_state_t then;
+    walk_state_t now;
+    bit dropped;
+    string fault;
+    then  = walk_state_at(walk_lines[index], accept);
+    now   = walk_state_at(walk_lines[index], cycle);
+    fault = "";
+    if (!then.cached || !then.dirty) continue;
+    dirty++;
+    dropped = 1'b0;
+    foreach (walk_log[request]) begin
+      longint issued;
+      longint finished;
+      walk_times(walk_log[request], issued, finished);
+      if (walk_log[request].consume && walk_log[request].line == walk_lines[index] &&
+          (issued < handover[index] || handover[index] < 0))
+        dropped = 1'b1;
+    end
+    if (dropped) begin
+      skipped++;
+    end else if (walk_dram_wrong(index, accept) != 0) begin
+      stale++;
+      fault = $sformatf("dirty at the command, and %0d bytes in DRAM are older",
+                        walk_dram_wrong(index, accept));
+    end
+    if (!touched.exists(walk_lines[index])) begin
+      if (op != MaintClean && now.cached) begin
+        fault = $sformatf("untouched and still in way %0d", now.way);
+      end else if (op == MaintClean && (!now.cached || now.way != then.way || now.dirty)) begin
+        fault = $sformatf("untouched and not clean in way %0d", then.way);
+      end
+      if (op != MaintClean) gone[walk_lines[index]] = 1'b1;
+    end
+    if (fault != "") begin
+      wrong++;
+      walk_note($sformatf("%s: line %h %s", what, walk_lines[index], fault));
+    end
+  end
+  $display(
+      "%s: done %0d cycles after the command, %0d dirty lines in the scope, %0d of them possibly dropped by a consume-once read first, %0d with older DRAM data, %0d lines wrong",
+      what, done - accept, dirty, skipped, stale, wrong);
+  check(dirty > 0, $sformatf("%s: the scope holds dirty lines at the command", what));
+  check(wrong == 0, $sformatf("%s: %0d lines not as the command leaves them", what, wrong));
+  walk_read_back(what, accept, gone);
+
+  // Free the results and empty the partition, after which DRAM holds the last write of each line
+  foreach (walk_log[index]) begin
+    if (port_results[walk_log[index].port].exists(walk_log[index].seq)) begin
+      port_release(walk_log[index].port, walk_log[index].seq);
+    end
+  end
+  u_cache_probe.unwatch_all();
+  walk_clear(MaintPart);
+  wait_quiet();
+  stray = 0;
+  foreach (walk_lines[index]) begin
+    if (maint_dram_mismatch(walk_lines[index]) != 0) begin
+      stray++;
+      walk_note(
+          $sformatf(
+          "%s: line %h differs in DRAM from its last write after the flush", what, walk_lines[index]
+          ));
+    end
+  end
+  check(stray == 0, $sformatf("%s: %0d lines differ in DRAM from their last write", what, stray));
+  progress(what);
+endtask
+
+// Clean and flush commands on dirty lines that ports read, consume, write and write around
+// while the command reads the lines out of a busy and a quiet data array bank
+task automatic test_readout_meet();
+  part_masks_t masks;
+  line_addr_t read_set[$];
+  int read_parts[$];
+  bit read_writes[$];
+  int met;
+  int met_all;
+  masks = '1;
+  masks[MaintPart] = ReadoutFlushedWays;
+  masks[MaintOther] = ReadoutReadWays;
+  masks[MaintEmpty] = '0;
+  maint_begin(masks);
+  masters_timing(0, 100, 0);
+  memory_latency(ReadoutLatency, ReadoutLatency);
+  for (int p = 0; p < NumPorts; p++) begin
+    `LND_PORT(p, cfg_max_rd = ReadoutOutstanding)
+  end
+
+  // One line of the other partition in way 15 of every set
+  for (int set = 0; set < SetsPerSlice; set++) begin
+    maint_add_lines(read_set, read_parts, read_writes, set, ReadoutReadTag, MaintOther, 1, 0);
+  end
+  maint_issue(read_set, read_parts, read_writes);
+  check(u_cache_probe.owned_count(MaintOther) == read_set.size(), $sformatf(
+        "readout_meet: %0d lines of partition %0d cached, %0d",
+        read_set.size(),
+        MaintOther,
+        u_cache_probe.owned_count(
+            MaintOther
+        )
+        ));
+
+  // Clean and flush in turn, each round on new lines
+  met_all = 0;
+  for (int round = 0; round < MeetRounds; round++) begin
+    logic [1:0] op;
+    op = round % 2 == 0 ? MaintClean : MaintFlush;
+    meet_round($sformatf("readout_meet: round %0d, %s", round, maint_name(op, 1'b0)), op,
+               MeetTag + NumWays * round, met);
+    met_all += met;
+  end
+  $display("readout_meet: %0d requests met a line between its hand-over and its write-back",
+           met_all);
+  check(met_all > 0, "readout_meet: requests met lines that the commands were reading out");
+endtask
+
 // Test dispatch; found is set if the name is one of these tests
 task automatic run_readout_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "readout_bound": test_readout_bound();
+    "readout_meet": test_readout_meet();
     default: found = 1'b0;
   endcase
 endtask
