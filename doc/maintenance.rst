@@ -157,15 +157,18 @@ Protocol with the tag pipeline
        any slot of the walk is in the pipeline
    * - ``tag_walk_take_s0``
      - The pipeline issued the offer at S0 in this cycle. At most one take per
-       cycle, and only while an offer is valid
+       cycle, and only while an offer is valid. An empty slot that the
+       read-out lane takes on the walker's source is not a take, so the offer
+       may wait behind the lane's slots
    * - ``tag_walk_rsp_valid``, ``tag_walk_rsp``
      - One result per taken slot, three cycles after its take and in take
        order. ``dirty_left`` holds the matching dirty ways of the slot's mask
        that the slot did not write back, and ``found`` is set when the slot
        found any matching dirty way
    * - ``tag_walk_busy``
-     - The read-out lane holds lines of walk slots that are not yet read out.
-       Raised in the cycle after the S2 of the slot that hands them over
+     - The read-out lane holds lines of walk slots whose eviction entries are
+       not yet allocated. Raised in the cycle after the S2 of the slot that
+       hands them over
    * - ``evict_walk_free_count``
      - Read in the cycle a later visit is loaded into the offer, against the
        later visits in flight
@@ -247,12 +250,16 @@ buffer can retire. A walker that kept one later visit in flight would reach
 Under port traffic the walker has one tag-pipeline slot in four, and a slot
 writes back several lines, so the read-out lane and the eviction buffer set
 the rate. With four dirty ways in every set, hits on all four ports and a
-30-cycle write response, a flush of 1,024 sets per slice takes about 10,300
-cycles, ten cycles a set, because each first visit waits for the lane to
-empty after the set before (``top_maint_hit_share``). Port requests to the set
-in the lane wait until it is read out, and a line that waits long to be read
-stops every slot for a few cycles. :doc:`interface` (Progress under load)
-bounds both.
+30-cycle write response, a flush of 1,024 sets per slice takes 10,086 to
+10,263 cycles on eight draws, about ten cycles a set, because each first visit
+waits for the lane to empty after the set before (``top_maint_hit_share``).
+Other partitions keep 0.828 to 0.850 of their hit rate meanwhile. Port
+requests to the set in the lane go on. A request to a line still waiting for
+its read-out, other than a read that hits it, is refused and retried once the
+line is in the eviction buffer. A line that waits long for a free bank is
+read in an empty slot that the lane takes from the walker's one slot in four,
+so :doc:`interface` (Progress under load) bounds a port request's wait during
+a command as at other times.
 
 Verification
 ------------

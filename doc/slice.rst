@@ -51,7 +51,8 @@ Pipeline
        into the eviction buffer. A second response beat follows one cycle later
 
 The slot sources, in priority order, are MSHR installs, MSHR target replays, the
-maintenance walker, the prefill queue and the four port input queues in
+maintenance source (the walker, and ahead of it the read-out lane's requests
+for an empty slot), the prefill queue and the four port input queues in
 round-robin order. The source list is a vector in ``lnd_slice_pkg``. A source is
 eligible only if none of the holds below applies to it. The walker takes a slot
 only when no port queue is eligible, except that a walker which has offered a
@@ -79,10 +80,9 @@ a credit shortage included.
 Installs, replays, prefill and an urgent walker still go first. The set of the
 urgent queue is registered, so the compare sits beside the other set compares
 at S0. The bounds this gives are proved in :doc:`formal` (Port slot). The
-holds of the read-out lane (see Read-out lane) act on the candidates before
-the arbiter, so a candidate they hold is not offered. Its port's wait count
-stands still, and an urgent turn of that port ends, so the port becomes
-urgent again only after the other waiting ports.
+read-out lane asks for its empty slots on the walker's source (see Read-out
+lane), so they count against the walker's one slot in four and the bounds
+hold during a maintenance command.
 
 The set compares at S0 read copies of the S1 and S2 sets that are kept for
 them alone. The MSHR and eviction buffer lookups, the state write and the
@@ -292,15 +292,13 @@ Hazards
      - S0 holds a response to the port of a two-beat read in S1 for one
        cycle
    * - A walk slot has made a line clean or invalid whose data is still in
-       the array for the read-out lane. A write, install, replay,
-       consume-once read, victim read or read-modify-write could change or
-       reuse the way first, and a miss could read DRAM before the entry of
-       the line exists
-     - S0 issues nothing to the set of a walk slot in S2 that has more than
-       one matching dirty line, nor to the set in the read-out lane. The set
-       leaves the lane in the cycle after its last read-out, and the entry of
-       that read-out is allocated in that cycle, so it is live when the next
-       slot of the set looks it up at S1
+       the array for the read-out lane. A miss could choose its way as the
+       victim or read DRAM before the entry of the line exists, and a write
+       could change the line before it is read out
+     - S1 leaves the lane's pending ways out of the victim choice and marks
+       a slot of a pending way's line. S2 rejects a marked slot unless it is
+       a read that hits a valid way, and the read-out's entry allocation
+       wakes it (see Read-out lane)
    * - A read-out and the S2 allocation take the same eviction entry
      - The read-out's entry is reserved, so at least two are free. S2 takes
        the lowest free entry and the read-out the highest
@@ -311,7 +309,8 @@ Reject and retry
 A rejected port request rewinds its input queue, and the younger slots of that
 queue in S0 and S1 are squashed, so the order of requests from one port is
 kept. After a reject on a line hazard the queue issues nothing until a
-wake-up: an MSHR installs or serves a target, or an eviction entry retires. A
+wake-up: an MSHR installs or serves a target, an eviction entry retires, or
+the read-out lane allocates the entry of a line it read. A
 wake-up in the cycle of the reject or the one before it counts, so none is
 missed. Port requests reserve no MSHR or eviction entry at issue, which keeps
 hits flowing while the pools are empty. Instead, the first request rejected
@@ -414,9 +413,10 @@ Read-out lane
 
 The read-out lane (``lnd_tag_pipe_readout``) writes back the further lines of
 a walk slot without a pipeline slot of their own. It holds the set of one
-walk slot with its ways still to read out and the tags of its ways. One cycle
-ahead it chooses the lowest way left and rebuilds its line address, so that
-the data array and the eviction buffer see only registers. The chosen way is
+walk slot, the ways still to read out (the pending ways) and the tags of its
+ways, loaded in the cycle after the walk slot's S2. One cycle ahead it
+chooses the lowest pending way and rebuilds its line address, so that the
+data array and the eviction buffer see only registers. The chosen way is
 offered to its bank in every cycle, and a bank that no other access uses
 reads it. The lane takes the line (a read-out) in a cycle in which
 
@@ -438,25 +438,58 @@ Otherwise it writes back its lowest dirty line alone, as a later visit does
 when no further entry is free. The walker paces its first visits to find the
 lane empty (see the maintenance note).
 
-A way that has waited 8 cycles keeps S0 from issuing any slot until it is read
-out (a stop), so that the accesses, line transfers and error reports that hold
-it drain. Under random traffic a stop is rare, because an access meets the
-bank of the way one cycle in four.
+Other slots go on using the set while its lines wait. A way stays pending
+until its read-out's entry is allocated, and from the next cycle the eviction
+buffer lookup finds the line, so S1 sees every handed-over line either as
+pending or in the eviction buffer. At S1 a slot of the lane's set leaves the
+pending ways out of its victim choice, and a slot whose tag equals the tag of
+a pending way is marked. At S2 a marked slot is rejected as a line hazard
+unless it is a read that hits a valid way. Writes (hits, misses, writes around
+the cache and full-line stash writes), read misses, prefills and replays that
+would re-arm therefore wait, so the line is written back exactly as the walk
+slot left it. A rejected slot waits for a wake-up, and the allocation of a
+read-out's entry is one. A read hit is served as usual, which happens only
+when the command kept the line valid. A consume-once read hit invalidates the
+line, and the way stays pending, so it is still read out and is not chosen as
+a victim first. Because the read-out takes the bank only in a cycle without an
+S3 access or an S6 write, it sees the line whole. An install never writes a
+pending way. A first install's way is reserved and not valid, so no walk took
+it. An installed way whose MSHR still has reads to replay can be walked and
+handed over, but its MSHR installs again only after a re-arm, and the replay
+that would re-arm is rejected while the line is pending.
 
-The stop bounds every hold of the lane. The lane chooses its first way in the
-cycle after the walk slot's S2 and may read it out in the cycle after that, and
-it chooses each next way in the cycle of a read-out. Take C as the first
-cycle in which a way is the choice. If it is not read out, S0 stops from
-C + 8. The last slot issued before the stop is in S3 at C + 10, reports a
-data error from S5 at C + 12 and writes at S6 at C + 13. The report queue
-passes on a report at C + 13, and no read-out has been in flight since C + 3,
-so every condition of a read-out holds at C + 14. A way is therefore read out within 15 cycles of
-its choice, a stop lasts at most 7 cycles, and each way stops S0 at most once,
-because its wait count clears only at its read-out. A set with n ways to read
-out is held at S0 for at most 15n + 2 cycles, counting the walk slot's S2
-cycle, and for n + 2 when no way waits. :doc:`interface` (Progress under load)
-gives what this adds to a port request's wait. The arbiter proofs count no
-cycle in which a hold withdraws the candidate.
+The lane takes a new set only while it has no way to read out, no entry
+allocation and no slot offer outstanding. The walker paces its first visits
+to find the lane empty (see the maintenance note), and a walk slot of the
+lane's set hands nothing over.
+
+When the chosen way has waited ``OutOfferWait`` cycles (4, in
+``lnd_slice_pkg``), the lane asks S0 for an empty slot. It raises its offer
+on the walker's source, with its set, in a cycle in which that source has no
+offer waiting (none in the cycle before, or one granted then), and it holds
+the offer and its set until the offer is granted, so every offer the arbiter
+sees on that source keeps its set until its grant. A walker offer made
+meanwhile is hidden and is seen as a new offer after the lane's grant. The
+arbiter treats the lane's offer exactly as a walker offer, with the
+partial-write bank hold, the urgency after three cycles without a grant and
+one slot in four while ports wait. Nothing enters S1 for a granted lane slot,
+and the walker is not told of the grant. In the slot's S3 cycle no S3 access
+uses the bank, the partial-write hold has kept S6 writes out of it, and the S3
+slot puts no line into the eviction buffer. The lane then reads its chosen
+way, even with its report queue full, because the empty slot's S5 cycle
+passes one report on before the read-out's own report reaches the queue. No
+new offer is raised while a granted slot is on its way to S3, and a way read
+out in a free cycle before the grant leaves the slot to the next chosen way.
+
+A chosen way is therefore read out within ``OutOfferWait`` + 20 cycles of the
+cycle in which it is chosen. After ``OutOfferWait`` cycles the lane raises its
+offer at most 9 cycles later, once a walker offer then waiting has been
+granted, the source is granted within 9 cycles of each offer (see
+:doc:`formal`, Walk slot), and the granted slot reaches S3 three cycles after
+its grant. The hit share of other partitions during a flush
+(``top_maint_hit_share``, lowest of eight draws) hardly depends on the wait:
+0.826 at 3 cycles, 0.828 at 4 and 0.829 at 8. The short wait of 4 therefore
+keeps the read-out bound and the wait of a refused miss low.
 
 Prefill slots
 -------------
@@ -567,8 +600,10 @@ keep the S0 to S2 paths short:
   at S0, so that S1 compares only the tags of the ways.
 - The read-out lane decides from registers: the S3 access and whether it
   moves a line, the S6 write, its own sets and stages and its report queue.
-  The S0 holds compare each candidate's set with the lane's registered set
-  and with the S2 set copy, beside the other set compares. A chosen way is
+  Its slot offer and set come from registers and join the walker's before
+  the set compares at S0. At S1 the lane compares the registered S1 set copy
+  and the slot's tag with its own registers, so the pending ways reach the
+  victim choice as an early mask beside the RAM outputs. A chosen way is
   offered to its bank from a register, so the bank enables do not wait for
   the lane's decision, and the eviction entry is allocated a cycle after the
   read from registered state. At S2 a walk slot
@@ -617,8 +652,9 @@ Structure and sizes
    * - ``lnd_tag_pipe_report``
      - Registered walk results, prefill outcomes and counter events
    * - ``lnd_tag_pipe_readout``
-     - Read-out lane: sets and ways to read out, the holds it asks of S0,
-       the stages to the eviction buffer and the queue of its error reports
+     - Read-out lane: set and ways to read out, the pending ways and line
+       match seen at S1, its empty-slot offer, the stages to the eviction
+       buffer and the queue of its error reports
    * - ``lnd_mshr``
      - The 32 entries, the S1 lookup, the free list, and one round-robin
        arbiter each (``lnd_arb_rr``) for installs, replays, write
@@ -694,12 +730,19 @@ Checkers
        write in its bank to another port, and the walk and port slot bounds
        of the formal proofs. For the read-out lane: lines handed over only
        with the slot's own write-back and one reserved entry each, dirty
-       cleared exactly on the lines written back, no grant to a set with a
-       line to read out or whose walk slot in S2 hands lines over, and each
-       read-out of a handed-over way in a bank that no other access uses,
-       with the eviction buffer's line port free. The lane's hold of a set and
-       each stop within the bounds of Read-out lane, no slot issued in a
-       stop, and at most one stop per way
+       cleared exactly on the lines written back, each read-out of a
+       handed-over way in a bank that no other access uses, with the
+       eviction buffer's line port free, and the entry of the line read.
+       Every handed-over line pending in what S1 sees until its entry is
+       allocated, and found by the eviction buffer lookup in the two cycles
+       after. No victim, install or walk write-back in a pending way, and no
+       allocation, write around or re-arm for a marked slot that does not
+       hit, nor for a marked write or prefill. The maintenance source's offer
+       held with its set until its grant, the lane's offer raised only over
+       no waiting offer, and no set handed over while it offers. A granted
+       lane slot enters no stage, its S3 cycle meets every read-out
+       condition, and each chosen way is read out within the bound of
+       Read-out lane
    * - ``lnd_mshr_chk``
      - One MSHR per line outside Ack, the free count, updates only to
        entries in a fitting phase, no merge or second install after the
