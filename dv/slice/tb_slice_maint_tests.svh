@@ -1021,6 +1021,96 @@ task automatic test_readout_reports_under_errors();
   test_end();
 endtask
 
+// A request issued a swept number of cycles after a walk slot hands a line to the read-out lane:
+// a miss into the handed-over way, a write around the cache of the handed-over line, and a read
+// of it. Each must wait for the line's eviction entry where it needs it, and the data must come
+// out as the model expects, so the victim choice, the line match and both ends of the pending
+// window are met in every alignment.
+task automatic test_walk_lane_window();
+  localparam part_id_t WalkPart = 3'd6;
+  localparam part_id_t OtherPart = 3'd2;
+  localparam int Delays = 8;
+  test_begin("walk_lane_window");
+  for (int kind = 0; kind < 3; kind++) begin
+    int unsigned rejects;
+    rejects = 0;
+    for (int delay = 0; delay < Delays; delay++) begin
+      line_addr_t kept;
+      line_addr_t handed;
+      int unsigned set;
+      int unsigned id;
+      int cycles;
+      int waited;
+      int unsigned expected;
+      bit ok;
+      maint_cmd_t cmd;
+      longint unsigned since;
+      start_empty();
+      memory_fixed(40);
+
+      // Two dirty lines of the partition in one set: the walk slot writes way 0 back and
+      // hands way 1 over
+      set = rand_set();
+      kept = fresh_line(set);
+      handed = fresh_line(set);
+      place(0, kept, 0, WalkPart, 1'b1);
+      place(1, handed, 1, WalkPart, 1'b1);
+      wait_idle(5000, ok);
+      cmd = walk_cmd(MatchPart, 1'b1, 1'b1);
+      cmd.part = WalkPart;
+      since = cycle;
+      fork
+        run_walk(cmd, 4 * SetsPerSlice + 2000, cycles);
+        begin
+          waited = 0;
+          while (!u_slice.u_tag_pipe.walk_out_push_s2 && waited < 4 * SetsPerSlice + 2000) begin
+            tick();
+            waited++;
+          end
+          expect_true(u_slice.u_tag_pipe.walk_out_push_s2, "the walk slot handed no line over");
+          tick(delay);
+          case (kind)
+            0: id = send_read(2, fresh_line(set), BothHalves, one_way(1), OtherPart);
+            1: id = send_write(2, handed, rand_line(), rand_partial_strb(), '0, OtherPart);
+            default: id = send_read(2, handed, BothHalves, AllWays, OtherPart);
+          endcase
+          while (!is_done(
+              id
+          ) && !hung) begin
+            if (u_slice.u_tag_pipe.slice_xbar_req_rewind[2]) rejects++;
+            tick();
+          end
+        end
+      join
+      wait_idle(5000, ok);
+      expect_true(ok, $sformatf("kind %0d delay %0d: traffic did not finish", kind, delay));
+
+      // Both lines reached DRAM once, the write around the cache after the read-out, and a read
+      // of the handed-over line returns what the model holds: the walk's data, with the write
+      // around the cache over it
+      expected = kind == 1 ? 2 : 1;
+      expect_true(writebacks_of_line(kept, since) == 1 && writebacks_of_line(handed, since
+                  ) == expected, $sformatf(
+                  "kind %0d delay %0d: write-backs %0d and %0d, 1 and %0d expected",
+                  kind,
+                  delay,
+                  writebacks_of_line(
+                      kept, since
+                  ),
+                  writebacks_of_line(
+                      handed, since
+                  ),
+                  expected
+                  ));
+      id = send_read(3, handed, BothHalves, AllWays, OtherPart);
+      run_wait(id, "read of the handed-over line after the walk");
+    end
+    $display("%s: kind %0d over %0d delays, %0d rejects of the request", name, kind, Delays,
+             rejects);
+  end
+  test_end();
+endtask
+
 // A flush and the refused dirty misses of three ports wait together for eviction entries, which
 // free one at a time as the test hands B responses back; the entries go to both in turn, so the
 // walk ends while the misses go on completing

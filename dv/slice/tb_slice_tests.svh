@@ -1681,6 +1681,7 @@ task automatic run_tests();
   if (selected("walk_under_writebacks")) test_walk_under_writebacks();
   if (selected("walk_pending_lines")) test_walk_pending_lines();
   if (selected("readout_reports_under_errors")) test_readout_reports_under_errors();
+  if (selected("walk_lane_window")) test_walk_lane_window();
   if (selected("replay_under_hits")) test_replay_under_hits();
   if (selected("merged_write_acks")) test_merged_write_acks();
   if (selected("install_edge_acks")) test_install_edge_acks();
