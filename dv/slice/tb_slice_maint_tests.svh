@@ -787,6 +787,330 @@ task automatic test_hits_under_walk();
   test_end();
 endtask
 
+// Requests to the lines of a flush while they wait in the read-out lane. Hits to other sets of
+// the bank keep it busy, so that the lane asks for empty slots. A clean leaves the lines valid and
+// the requests hit them; an invalidating clean makes them miss, and the misses must wait until
+// each line is in the eviction buffer.
+task automatic test_walk_pending_lines();
+  localparam part_id_t WalkPart = 3'd2;
+  localparam part_id_t HotPart = 3'd3;
+  localparam part_id_t OtherPart = 3'd4;
+  localparam int DirtyWays = 12;
+  localparam int HotLines = 12;
+  test_begin("walk_pending_lines");
+  for (int variant = 0; variant < 2; variant++) begin
+    line_addr_t walked[DirtyWays];
+    line_addr_t hot[HotLines];
+    int unsigned set;
+    int unsigned hot_sets;
+    int unsigned grants;
+    int unsigned rejects;
+    int unsigned pending_hits;
+    int unsigned sent;
+    int cycles;
+    bit invalidate;
+    bit walking;
+    bit ok;
+    maint_cmd_t cmd;
+    longint unsigned since;
+    invalidate = variant == 0;
+    start_empty();
+    memory_fixed(60);
+
+    // Dirty lines of the flushed partition in the last set, so that no first visit of the walk
+    // leaves the bank a free cycle while they are read out, and clean hot lines in other sets of
+    // its bank
+    set = SetsPerSlice - 1;
+    for (int way = 0; way < DirtyWays; way++) begin
+      walked[way] = fresh_line(set);
+      place(way % NumPorts, walked[way], way, WalkPart, 1'b1);
+    end
+    hot_sets = SetsPerSlice / lnd_slice_pkg::NumBanks - 1;
+    if (hot_sets > HotLines) hot_sets = HotLines;
+    for (int index = 0; index < HotLines; index++) begin
+      hot[index] =
+          fresh_line((set + lnd_slice_pkg::NumBanks * (1 + index % hot_sets)) % SetsPerSlice);
+      place(index % NumPorts, hot[index], DirtyWays + index / hot_sets, HotPart, 1'b0);
+    end
+    wait_idle(20000, ok);
+    expect_true(ok, "setup did not finish");
+
+    cmd = walk_cmd(MatchPart, 1'b1, invalidate);
+    cmd.part = WalkPart;
+    since = cycle;
+    walking = 1'b1;
+    grants = 0;
+    rejects = 0;
+    pending_hits = 0;
+    sent = 0;
+    fork
+      begin
+        run_walk(cmd, 4 * SetsPerSlice + 4000, cycles);
+        walking = 1'b0;
+      end
+      begin
+        int next;
+        next = 0;
+        while (walking) begin
+          for (int port = 0; port < NumPorts; port++) begin
+            if (port != 2 && port_load(port) < 12) begin
+              void'(send_read(port, hot[next++%HotLines], 2'b01, AllWays, HotPart));
+            end
+          end
+          tick();
+        end
+      end
+      begin
+        // Send reads, partial writes and consume-once reads of the walked lines while the lane
+        // holds their set
+        while (walking) begin
+          if (u_slice.u_tag_pipe.u_readout.valid_q && port_load(2) < 4) begin
+            line_addr_t line;
+            line = walked[below(DirtyWays)];
+            case (below(
+                3
+            ))
+              0: void'(send_read(2, line, BothHalves, AllWays, OtherPart));
+              1: void'(send_write(2, line, rand_line(), rand_partial_strb(), AllWays, OtherPart));
+              default: void'(send_read(2, line, 2'b01, AllWays, OtherPart, 1'b1));
+            endcase
+            sent++;
+          end
+          tick();
+        end
+      end
+      begin
+        while (walking) begin
+          if (u_slice.u_tag_pipe.out_gnt_s0) grants++;
+          if (u_slice.u_tag_pipe.valid_s2_q && !u_slice.u_tag_pipe.accept_s2 &&
+              u_slice.u_tag_pipe.u_decide.case_s2_q.line_wait) begin
+            rejects++;
+          end
+          if (u_slice.u_tag_pipe.valid_s1_q && u_slice.u_tag_pipe.out_match_s1 &&
+              (u_slice.u_tag_pipe.hit_s1 != '0)) begin
+            pending_hits++;
+          end
+          tick();
+        end
+      end
+    join
+    wait_idle(40000, ok);
+    expect_true(ok, "traffic did not finish after the walk");
+    $display("%s: %s, %0d requests to lines in the lane, %0d hits, %0d rejects, %0d lane slots",
+             name, invalidate ? "invalidating clean" : "clean", sent, pending_hits, rejects,
+             grants);
+
+    // Every walked line went to DRAM and the lane asked for slots. Valid lines in the lane were
+    // hit, and with the lines invalid the misses waited.
+    foreach (walked[way]) begin
+      expect_true(writebacks_of_line(walked[way], since) >= 1, $sformatf(
+                  "walked line %h not written back", walked[way]));
+    end
+    expect_true(sent > 0, "no request reached a line in the lane");
+    expect_true(grants > 0, "the lane asked for no slot under a busy bank");
+    if (invalidate) begin
+      expect_true(rejects > 0, "no miss to a line in the lane waited");
+      tick(4);
+      expect_true(slice_ctrl_occ[WalkPart] == 0, $sformatf(
+                  "partition %0d owns %0d lines after the invalidating clean",
+                  WalkPart,
+                  slice_ctrl_occ[WalkPart]
+                  ));
+    end else begin
+      expect_true(pending_hits > 0, "no request hit a valid line in the lane");
+    end
+  end
+  test_end();
+endtask
+
+// Read-outs of lines with a corrected granule while every port streams hits to lines with a
+// corrected granule too, so that nearly every S5 cycle reports and the lane's report queue runs
+// out of room. The lane's empty slots must still read every line out, and no report is lost.
+task automatic test_readout_reports_under_errors();
+  localparam part_id_t WalkPart = 3'd5;
+  localparam part_id_t HotPart = 3'd3;
+  localparam int DirtyWays = 7;
+  localparam int HotLines = 12;
+  localparam int HotWay = 8;
+  line_addr_t walked[DirtyWays];
+  line_addr_t hot[HotLines];
+  int unsigned set;
+  int unsigned corr_base;
+  int unsigned hot_reads;
+  int unsigned full_cycles;
+  int cycles;
+  bit walking;
+  bit ok;
+  maint_cmd_t cmd;
+  longint unsigned since;
+  test_begin("readout_reports_under_errors");
+  start_empty();
+  memory_fixed(40);
+
+  // Dirty lines of the flushed partition in the last set, so that no first visit follows
+  // them, and clean hot lines in other sets, each with one flipped data bit in granule 0
+  set = SetsPerSlice - 1;
+  for (int way = 0; way < DirtyWays; way++) begin
+    walked[way] = fresh_line(set);
+    place(way % NumPorts, walked[way], way, WalkPart, 1'b1);
+  end
+  for (int index = 0; index < HotLines; index++) begin
+    hot[index] = fresh_line(index % (SetsPerSlice - 1));
+    place(index % NumPorts, hot[index], HotWay, HotPart, 1'b0);
+  end
+  wait_idle(20000, ok);
+  expect_true(ok, "setup did not finish");
+  for (int way = 0; way < DirtyWays; way++) flip_data(set, way, 0, CodeBits'(1) << below(64));
+  for (int index = 0; index < HotLines; index++) begin
+    flip_data(set_index(hot[index]), HotWay, 0, CodeBits'(1) << below(64));
+  end
+
+  // Flush the partition while every port streams single-beat reads of the hot lines
+  cmd = walk_cmd(MatchPart, 1'b1, 1'b1);
+  cmd.part = WalkPart;
+  corr_base = ecc_corr_seen;
+  hot_reads = 0;
+  full_cycles = 0;
+  since = cycle;
+  walking = 1'b1;
+  fork
+    begin
+      run_walk(cmd, 4 * SetsPerSlice + 4000, cycles);
+      walking = 1'b0;
+    end
+    begin
+      int next;
+      next = 0;
+      while (walking) begin
+        for (int port = 0; port < NumPorts; port++) begin
+          if (port_load(port) < 12) begin
+            void'(send_read(port, hot[next++%HotLines], 2'b01, AllWays, HotPart));
+            hot_reads++;
+          end
+        end
+        if (u_slice.u_tag_pipe.u_readout.head_valid_q && !u_slice.u_tag_pipe.u_readout.report_room)
+          full_cycles++;
+        tick();
+      end
+    end
+  join
+  wait_idle(20000, ok);
+  expect_true(ok, "hot reads did not finish after the walk");
+  $display(
+      "%s: flush under corrected hits took %0d cycles, %0d hot reads, %0d cycles a way waited without report room",
+      name, cycles, hot_reads, full_cycles);
+
+  // Each read and each write-back reported its corrected granule once, and every walked line
+  // reached DRAM
+  expect_true(full_cycles > 0, "the lane's report queue never ran out of room");
+  expect_true(ecc_corr_seen - corr_base == hot_reads + DirtyWays, $sformatf(
+              "%0d corrected granules reported, %0d reads and %0d write-backs made",
+              ecc_corr_seen - corr_base,
+              hot_reads,
+              DirtyWays
+              ));
+  foreach (walked[way]) begin
+    expect_true(
+        writebacks_of_line(walked[way], since) == 1, $sformatf(
+        "walked line %h written back %0d times", walked[way], writebacks_of_line(walked[way], since)
+        ));
+  end
+  tick(4);
+  expect_true(slice_ctrl_occ[WalkPart] == 0, $sformatf(
+              "partition %0d owns %0d lines after the flush", WalkPart, slice_ctrl_occ[WalkPart]));
+  test_end();
+endtask
+
+// A request issued a swept number of cycles after a walk slot hands a line to the read-out lane:
+// a miss into the handed-over way, a write around the cache of the handed-over line, and a read
+// of it. Each must wait for the line's eviction entry where it needs it, and the data must come
+// out as the model expects, so the victim choice, the line match and both ends of the pending
+// window are met in every alignment.
+task automatic test_walk_lane_window();
+  localparam part_id_t WalkPart = 3'd6;
+  localparam part_id_t OtherPart = 3'd2;
+  localparam int Delays = 8;
+  test_begin("walk_lane_window");
+  for (int kind = 0; kind < 3; kind++) begin
+    int unsigned rejects;
+    rejects = 0;
+    for (int delay = 0; delay < Delays; delay++) begin
+      line_addr_t kept;
+      line_addr_t handed;
+      int unsigned set;
+      int unsigned id;
+      int cycles;
+      int waited;
+      int unsigned expected;
+      bit ok;
+      maint_cmd_t cmd;
+      longint unsigned since;
+      start_empty();
+      memory_fixed(40);
+
+      // Two dirty lines of the partition in one set: the walk slot writes way 0 back and
+      // hands way 1 over
+      set = rand_set();
+      kept = fresh_line(set);
+      handed = fresh_line(set);
+      place(0, kept, 0, WalkPart, 1'b1);
+      place(1, handed, 1, WalkPart, 1'b1);
+      wait_idle(5000, ok);
+      cmd = walk_cmd(MatchPart, 1'b1, 1'b1);
+      cmd.part = WalkPart;
+      since = cycle;
+      fork
+        run_walk(cmd, 4 * SetsPerSlice + 2000, cycles);
+        begin
+          waited = 0;
+          while (!u_slice.u_tag_pipe.walk_out_push_s2 && waited < 4 * SetsPerSlice + 2000) begin
+            tick();
+            waited++;
+          end
+          expect_true(u_slice.u_tag_pipe.walk_out_push_s2, "the walk slot handed no line over");
+          tick(delay);
+          case (kind)
+            0: id = send_read(2, fresh_line(set), BothHalves, one_way(1), OtherPart);
+            1: id = send_write(2, handed, rand_line(), rand_partial_strb(), '0, OtherPart);
+            default: id = send_read(2, handed, BothHalves, AllWays, OtherPart);
+          endcase
+          while (!is_done(
+              id
+          ) && !hung) begin
+            if (u_slice.u_tag_pipe.slice_xbar_req_rewind[2]) rejects++;
+            tick();
+          end
+        end
+      join
+      wait_idle(5000, ok);
+      expect_true(ok, $sformatf("kind %0d delay %0d: traffic did not finish", kind, delay));
+
+      // Both lines reached DRAM once, the write around the cache after the read-out, and a read
+      // of the handed-over line returns what the model holds: the walk's data, with the write
+      // around the cache over it
+      expected = kind == 1 ? 2 : 1;
+      expect_true(writebacks_of_line(kept, since) == 1 && writebacks_of_line(handed, since
+                  ) == expected, $sformatf(
+                  "kind %0d delay %0d: write-backs %0d and %0d, 1 and %0d expected",
+                  kind,
+                  delay,
+                  writebacks_of_line(
+                      kept, since
+                  ),
+                  writebacks_of_line(
+                      handed, since
+                  ),
+                  expected
+                  ));
+      id = send_read(3, handed, BothHalves, AllWays, OtherPart);
+      run_wait(id, "read of the handed-over line after the walk");
+    end
+    $display("%s: kind %0d over %0d delays, %0d rejects of the request", name, kind, Delays,
+             rejects);
+  end
+  test_end();
+endtask
+
 // A flush and the refused dirty misses of three ports wait together for eviction entries, which
 // free one at a time as the test hands B responses back; the entries go to both in turn, so the
 // walk ends while the misses go on completing
