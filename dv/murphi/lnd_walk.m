@@ -21,7 +21,7 @@ const
   -- the range of a range command holds line 0 only
   RANGE_LINE : 0;
   -- partition P lost this way, which a reclaim takes
-  LOST_WAY : 1;
+  LOST_WAY : 0;
 
   -- walk rules, each false in a counterexample run
   FIX_WALK_WRITEBACK : true;
@@ -32,8 +32,11 @@ const
   FIX_WALK_KEEP_RESV : true;
   FIX_DRAIN_ALL : true;
   FIX_DRAIN_RETIRE : true;
-  FIX_OUT_HOLD : true;
   FIX_OUT_DRAIN : true;
+  FIX_LANE_VICTIM : true;
+  FIX_LANE_MATCH : true;
+  FIX_LANE_LOAD : true;
+  FIX_LANE_LIVE : true;
 
 type
   line_t : 0..NUM_LINES-1;
@@ -52,7 +55,7 @@ type
   ways_t : array [way_t] of boolean;
 
   op_t : enum { RD, WP };
-  -- P allocates in way 0 and is the walked partition, Q allocates in way 1,
+  -- P allocates in way 1 and is the walked partition, Q allocates in way 0,
   -- E has an empty mask
   part_t : enum { PART_P, PART_Q, PART_E };
   req_state_t : enum { R_IDLE, R_QUEUED, R_PENDING, R_DONE };
@@ -98,6 +101,7 @@ type
     credit : boolean;
     again : boolean;
     ways : ways_t;
+    lmatch : boolean;
     hit : opt_t;
     mmatch : opt_t;
     ematch : opt_t;
@@ -124,6 +128,10 @@ type
     rearms : 0..MAX_REARM+1;
     install_issued : boolean;
     replay_busy : boolean;
+    -- replay rejected for a line still to be read out, and a wake-up since
+    -- the replay issued
+    replay_sleep : boolean;
+    replay_woken : boolean;
   end;
 
   evict_state_t : enum { E_FREE, E_LIVE, E_BDONE };
@@ -174,11 +182,17 @@ var
   retire_now : array [evict_t] of boolean;
 
   -- read-out lane: ways a walk slot made clean or invalid whose lines still
-  -- wait to be read out, their line addresses, and the entries reserved
+  -- wait to be read out (pending), their line addresses, and the entries
+  -- reserved
   out_ways : ways_t;
   out_line : array [way_t] of line_t;
   out_resv : 0..NUM_EVICT;
-  out_waited : boolean;
+  -- ways loaded in this cycle, kept only when FIX_LANE_LOAD is off
+  out_loading : boolean;
+  -- a read-out whose entry is not yet allocated, only when FIX_LANE_LIVE is off
+  out_flight : boolean;
+  out_fway : way_t;
+  out_fdata : data_t;
 
   -- observer: the walk has passed the set, lines dirty in scope at acceptance,
   -- ways installed or written after the pass, lines written after the pass,
@@ -205,7 +219,7 @@ end;
 
 function in_mask(w : way_t; pt : part_t) : boolean;
 begin
-  return (pt = PART_P & w = 0) | (pt = PART_Q & w = 1);
+  return (pt = PART_P & w = 1) | (pt = PART_Q & w = 0);
 end;
 
 function request_offered(op : op_t; x : line_t; pt : part_t) : boolean;
@@ -266,32 +280,16 @@ begin
   return -1;
 end;
 
+-- The lane holds a set: ways pending or a read-out not yet in its entry
 function out_pending() : boolean;
 begin
-  return exists u : way_t do out_ways[u] end;
+  return out_flight | exists u : way_t do out_ways[u] end;
 end;
 
--- The walk slot in S2 may hand ways to the lane: it found more than one
--- matching dirty way at S1
-function walk_s2_hands() : boolean;
-var n : 0..NUM_WAYS;
+-- Pending ways as S1 compares them
+function s1_pending(w : way_t) : boolean;
 begin
-  if !s2.valid | s2.kind != K_WALK then
-    return false;
-  end;
-  n := 0;
-  for u : way_t do
-    if s2.state[u].valid & s2.state[u].dirty & walk_match(u) & (!s2.again | s2.ways[u]) then
-      n := n + 1;
-    end;
-  end;
-  return n > 1;
-end;
-
--- S0 issues nothing to a set held for the read-out lane
-function out_hold() : boolean;
-begin
-  return FIX_OUT_HOLD & (out_pending() | walk_s2_hands());
+  return out_ways[w] & !out_loading;
 end;
 
 function youngest_evict(x : line_t) : opt_t;
@@ -328,6 +326,11 @@ begin
     end;
   end;
   -- a line still to be read out follows every live entry into memory
+  if out_flight then
+    if out_line[out_fway] = x then
+      d := out_fdata[g];
+    end;
+  end;
   for w : way_t do
     if out_ways[w] & out_line[w] = x then
       d := cdata[w][g];
@@ -368,7 +371,13 @@ end;
 
 function victim_ok(st : set_state_t; w : way_t; pt : part_t) : boolean;
 begin
-  return in_mask(w, pt) & !st[w].resv;
+  return in_mask(w, pt) & !st[w].resv & !(FIX_LANE_VICTIM & s1_pending(w));
+end;
+
+-- The line of the S1 slot is the line of a pending way
+function s1_line_match(x : line_t) : boolean;
+begin
+  return FIX_LANE_MATCH & exists u : way_t do s1_pending(u) & out_line[u] = x end;
 end;
 
 -- Victim of the S1 slot, the one way of its partition
@@ -416,7 +425,7 @@ end;
 function replay_ready() : opt_t;
 begin
   for m : mshr_t do
-    if mshr[m].phase = M_REPLAY & !mshr[m].replay_busy
+    if mshr[m].phase = M_REPLAY & !mshr[m].replay_busy & !mshr[m].replay_sleep
        & port[mshr[m].tgt[0].port].credit then
       return m;
     end;
@@ -438,6 +447,14 @@ begin
   for p : port_t do
     port[p].asleep := false;
     port[p].woken := true;
+  end;
+  for m : mshr_t do
+    if mshr[m].phase != M_FREE then
+      mshr[m].replay_sleep := false;
+      if mshr[m].replay_busy then
+        mshr[m].replay_woken := true;
+      end;
+    end;
   end;
 end;
 
@@ -488,15 +505,24 @@ begin
   end;
 end;
 
-procedure alloc_evict(x : line_t; d : data_t; s : strb_t; from_walk : boolean);
-var e : opt_t; n : 0..NUM_EVICT;
+procedure check_latest(x : line_t; d : data_t; s : strb_t);
 begin
-  e := free_evict();
-  assert e != -1 "eviction entry allocated while none is free";
   for g : group_t do
     if s[g] then
       assert d[g] = ref[x][g] "write-back older than the latest write of its line";
     end;
+  end;
+end;
+
+-- Allocate an entry. Its data is the latest unless it was read a cycle
+-- earlier (a read-out whose entry follows at the next clock).
+procedure alloc_evict(x : line_t; d : data_t; s : strb_t; from_walk : boolean; latest : boolean);
+var e : opt_t; n : 0..NUM_EVICT;
+begin
+  e := free_evict();
+  assert e != -1 "eviction entry allocated while none is free";
+  if latest then
+    check_latest(x, d, s);
   end;
   n := 0;
   for f : evict_t do
@@ -535,6 +561,8 @@ begin
   mshr[m].phase := M_FREE;
   mshr[m].install_issued := false;
   mshr[m].replay_busy := false;
+  mshr[m].replay_sleep := false;
+  mshr[m].replay_woken := false;
   wake();
 end;
 
@@ -610,9 +638,9 @@ begin
   sl.valid := false;
 end;
 
--- Start state: older write-backs of both lines fill the eviction buffer. Way 0
+-- Start state: older write-backs of both lines fill the eviction buffer. Way 1
 -- holds nothing, line 0 dirty, or line 0 dirty and still reserved by the MSHR
--- that installed it, with a read of port 1 left to replay. Way 1 holds nothing,
+-- that installed it, with a read of port 1 left to replay. Way 0 holds nothing,
 -- or line 1 dirty for P (a way P lost) or for Q. The command is accepted in
 -- this state.
 
@@ -629,7 +657,7 @@ begin
   end;
 end;
 
-ruleset cmd : FIRST_CMD..LAST_CMD; x0 : 0..2; y1 : 0..2 do
+ruleset cmd : FIRST_CMD..LAST_CMD; x1 : 0..2; y0 : 0..2 do
   startstate
   begin
     for p : port_t do
@@ -665,6 +693,8 @@ ruleset cmd : FIRST_CMD..LAST_CMD; x0 : 0..2; y1 : 0..2 do
       mshr[m].phase := M_FREE;
       mshr[m].install_issued := false;
       mshr[m].replay_busy := false;
+      mshr[m].replay_sleep := false;
+      mshr[m].replay_woken := false;
       fill_msg[m] := false;
     end;
     for x : line_t do
@@ -700,20 +730,20 @@ ruleset cmd : FIRST_CMD..LAST_CMD; x0 : 0..2; y1 : 0..2 do
     end;
 
     -- dirty lines
-    if x0 != 0 then
-      put_dirty(0, 0, PART_P);
+    if x1 != 0 then
+      put_dirty(1, 0, PART_P);
     end;
-    if y1 != 0 then
-      put_dirty(1, 1, (y1 = 2) ? PART_Q : PART_P);
+    if y0 != 0 then
+      put_dirty(0, 1, (y0 = 2) ? PART_Q : PART_P);
     end;
 
     -- The replay waits because port 1 has not taken the response of an earlier
     -- read. That read and the one in the MSHR are outside the request budget.
-    if x0 = 2 then
-      ram[0].resv := true;
+    if x1 = 2 then
+      ram[1].resv := true;
       mshr[0].phase := M_REPLAY;
       mshr[0].line := 0;
-      mshr[0].way := 0;
+      mshr[0].way := 1;
       mshr[0].part := PART_P;
       mshr[0].ntgt := 1;
       mshr[0].tgt[0].port := 1;
@@ -744,7 +774,10 @@ ruleset cmd : FIRST_CMD..LAST_CMD; x0 : 0..2; y1 : 0..2 do
       undefine out_line[w];
     end;
     out_resv := 0;
-    out_waited := false;
+    out_loading := false;
+    out_flight := false;
+    undefine out_fway;
+    undefine out_fdata;
     walk := W_FIRST;
     undefine walk_left;
     walk_rsp := false;
@@ -850,18 +883,39 @@ end;
 
 -- Walker done once every entry it waits for has retired
 
--- Read out a way handed over by a walk slot, into its reserved entry
+-- Allocate the reserved entry of a read-out, which wakes rejected requests
+procedure readout_alloc(u : way_t; d : data_t; latest : boolean);
+var all : strb_t;
+begin
+  for g : group_t do
+    all[g] := true;
+  end;
+  out_resv := out_resv - 1;
+  alloc_evict(out_line[u], d, all, true, latest);
+  undefine out_line[u];
+  wake();
+end;
+
+-- Read out a pending way in any step. The way stays pending until its entry
+-- is live, so S1 finds the line in one of the two.
 ruleset u : way_t do
   rule "read-out"
-    out_ways[u]
+    out_ways[u] & !out_loading & !out_flight
   ==>
   var all : strb_t;
   begin
-    for g : group_t do
-      all[g] := true;
+    if FIX_LANE_LIVE then
+      readout_alloc(u, cdata[u], true);
+    else
+      -- the entry follows at the next clock edge
+      for g : group_t do
+        all[g] := true;
+      end;
+      check_latest(out_line[u], cdata[u], all);
+      out_flight := true;
+      out_fway := u;
+      out_fdata := cdata[u];
     end;
-    out_resv := out_resv - 1;
-    alloc_evict(out_line[u], cdata[u], all, true);
     out_ways[u] := false;
     if !ram[u].valid then
       drop_data(u);
@@ -890,7 +944,6 @@ begin
     exists w : way_t do
       ram[w].valid & ram[w].dirty & due[tag[w]] & !late_write[tag[w]]
     end;
-  cover "walker waited for the read-out lane at its end" cmd_match != C_PART | out_waited;
   walk := W_DONE;
 end;
 
@@ -899,7 +952,7 @@ end;
 -- Something for the pipeline or the walker to do in the next cycle
 function pipe_busy() : boolean;
 begin
-  return s1.valid | s2.valid | fwd_valid | walk_rsp
+  return s1.valid | s2.valid | fwd_valid | walk_rsp | out_loading | out_flight
        | install_ready() != -1 | replay_ready() != -1 | walk_ready()
        | (exists q : port_t do port_ready(q) end)
        | (exists e : evict_t do retire_now[e] end);
@@ -934,11 +987,28 @@ ruleset pick_walk : boolean do
     dirty : boolean;
     i : 0..MAX_TARGETS;
     ram_s0 : set_state_t;
-    hit_waiting : array [port_t] of boolean;
     live : array [evict_t] of boolean;
+    was_loading : boolean;
+    seen_read_pending : boolean;
+    seen_write_pending : boolean;
+    seen_port_hazard : boolean;
+    seen_around_hazard : boolean;
+    seen_replay_hazard : boolean;
+    seen_victim_pending : boolean;
+    seen_rearm : boolean;
+    seen_out_wait : boolean;
   begin
     clear_slot(n1);
     clear_slot(n2);
+    was_loading := out_loading;
+    seen_read_pending := false;
+    seen_write_pending := false;
+    seen_port_hazard := false;
+    seen_around_hazard := false;
+    seen_replay_hazard := false;
+    seen_victim_pending := false;
+    seen_rearm := false;
+    seen_out_wait := false;
     reject_port := -1;
     for f : evict_t do
       live[f] := ev[f].st != E_FREE | retire_now[f];
@@ -953,11 +1023,13 @@ ruleset pick_walk : boolean do
       n2.mmatch := -1;
       n2.ematch := -1;
       n2.choice := -1;
+      n2.lmatch := false;
       if s1.kind != K_WALK then
         x := s1_line();
         n2.hit := s1_hit(st, x);
         n2.mmatch := mshr_of(x);
         n2.ematch := youngest_evict(x);
+        n2.lmatch := s1_line_match(x);
       end;
       n2.choice := s1_victim();
     end;
@@ -967,7 +1039,7 @@ ruleset pick_walk : boolean do
     replay_now := -1;
     walk_now := false;
     port_now := -1;
-    if !s1.valid & !out_hold() then
+    if !s1.valid then
       install_now := install_ready();
       if install_now = -1 then
         replay_now := replay_ready();
@@ -990,7 +1062,7 @@ ruleset pick_walk : boolean do
         walk_left := walk_rsp_left;
       elsif FIX_OUT_DRAIN & out_pending() then
         walk := W_OUT;
-        out_waited := true;
+        seen_out_wait := true;
       else
         -- Wait for every write-back live now. One that retired this cycle has its B.
         walk := W_DRAIN;
@@ -1009,20 +1081,6 @@ ruleset pick_walk : boolean do
     if install_now != -1 then
       n1.buf := mshr[install_now].buf;
       n1.bmask := mshr[install_now].bmask;
-    end;
-
-    -- A hit waits only for higher-priority slots, the same-set gap and its own queue's reject
-    for q : port_t do
-      hit_waiting[q] := false;
-    end;
-    if !s1.valid & !out_hold() & install_now = -1 & replay_now = -1 & !walk_now
-       & port_now = -1 then
-      for q : port_t do
-        if port_ready(q) then
-          x := port[q].req[port[q].issue].line;
-          hit_waiting[q] := s1_hit(ram, x) != -1 & mshr_of(x) = -1;
-        end;
-      end;
     end;
 
     -- S2 resolve
@@ -1044,6 +1102,8 @@ ruleset pick_walk : boolean do
 
         elsif s2.hit != -1 then
           w := s2.hit;
+          seen_read_pending := is_read(r.op) & out_ways[w];
+          seen_write_pending := !is_read(r.op) & out_ways[w];
           if is_read(r.op) then
             serve_read(p, s, cdata[w]);
             credit_back := false;
@@ -1063,6 +1123,12 @@ ruleset pick_walk : boolean do
             port[p].req[s].st := R_DONE;
             tidy(p);
           end;
+
+        elsif s2.lmatch then
+          -- line hazard: the line's data waits in the array for its read-out
+          seen_port_hazard := true;
+          seen_around_hazard := r.part = PART_E;
+          commit := false;
 
         elsif m != -1 then
           if mshr[m].phase = M_FREE | mshr[m].ntgt = MAX_TARGETS
@@ -1099,7 +1165,7 @@ ruleset pick_walk : boolean do
                   ref[x][g] := count[x];
                 end;
               end;
-              alloc_evict(x, ref[x], all, false);
+              alloc_evict(x, ref[x], all, false, true);
               port[p].req[s].st := R_DONE;
               tidy(p);
             end;
@@ -1107,6 +1173,7 @@ ruleset pick_walk : boolean do
           else
             n := free_mshr();
             w := s2.choice;
+            seen_victim_pending := w = -1 & out_ways[1];
             if n = -1 | w = -1 then
               commit := false;
             elsif st[w].valid & st[w].dirty & free_evict() = -1 then
@@ -1118,7 +1185,7 @@ ruleset pick_walk : boolean do
                 for g : group_t do
                   all[g] := true;
                 end;
-                alloc_evict(tag[w], cdata[w], all, false);
+                alloc_evict(tag[w], cdata[w], all, false, true);
               end;
               cover "miss copies the line from a write-back" e != -1;
               st[w].valid := false;
@@ -1158,6 +1225,7 @@ ruleset pick_walk : boolean do
         if !st[w].resv | st[w].valid then
           error "install into a way that is not reserved";
         end;
+        assert !out_ways[w] "install into a way still to be read out";
         dirty := exists g : group_t do s2.bmask[g] end;
         st[w].valid := true;
         st[w].dirty := dirty;
@@ -1206,6 +1274,7 @@ ruleset pick_walk : boolean do
         mshr[m].replay_busy := false;
         if s2.hit != -1 then
           w := s2.hit;
+          mshr[m].replay_woken := false;
           serve_read(p, s, cdata[w]);
           credit_back := false;
           port[p].rsp := true;
@@ -1216,8 +1285,14 @@ ruleset pick_walk : boolean do
           else
             wake();
           end;
+        elsif s2.lmatch then
+          -- line hazard: wait for a wake-up unless one came since the issue
+          seen_replay_hazard := true;
+          mshr[m].replay_sleep := !mshr[m].replay_woken;
+          mshr[m].replay_woken := false;
         else
           -- re-arm: the walk invalidated the line after the install
+          mshr[m].replay_woken := false;
           e := s2.ematch;
           if e != -1 then
             if ev[e].st = E_FREE then
@@ -1230,7 +1305,7 @@ ruleset pick_walk : boolean do
           end;
           assert mshr[m].rearms < MAX_REARM "livelock: MSHR re-armed again and again";
           mshr[m].rearms := mshr[m].rearms + 1;
-          cover "replay misses after the walk and re-arms" true;
+          seen_rearm := true;
           start_fetch(m, e);
         end;
 
@@ -1293,7 +1368,7 @@ ruleset pick_walk : boolean do
           for g : group_t do
             all[g] := true;
           end;
-          alloc_evict(tag[wb], cdata[wb], all, true);
+          alloc_evict(tag[wb], cdata[wb], all, true, true);
           touched[tag[wb]] := true;
           st[wb].dirty := false;
           if cmd_op = C_INVAL then
@@ -1311,6 +1386,7 @@ ruleset pick_walk : boolean do
             if left[u] & free_evict() != -1 then
               left[u] := false;
               out_ways[u] := true;
+              out_loading := !FIX_LANE_LOAD;
               out_line[u] := tag[u];
               out_resv := out_resv + 1;
               touched[tag[u]] := true;
@@ -1345,12 +1421,6 @@ ruleset pick_walk : boolean do
     else
       fwd_valid := false;
       undefine fwd;
-    end;
-
-    for q : port_t do
-      if hit_waiting[q] & q != reject_port then
-        error "hit held back by MSHR or eviction occupancy";
-      end;
     end;
 
     -- Squash younger slots of a rejected queue
@@ -1411,6 +1481,40 @@ ruleset pick_walk : boolean do
     if n1.valid then
       n1.state := ram_s0;
     end;
+
+    -- read-out entry allocated a cycle after the read
+    if out_flight then
+      readout_alloc(out_fway, out_fdata, false);
+      out_flight := false;
+      undefine out_fway;
+      undefine out_fdata;
+    end;
+    if was_loading then
+      out_loading := false;
+    end;
+
+    -- Only an invalidate drops a line that a replay then misses, so a run of
+    -- one clean has no re-arm
+    cover "replay misses after the walk and re-arms"
+      (FIRST_CMD = LAST_CMD & cmd_op = C_CLEAN) | seen_rearm;
+
+    -- Pending ways arise only under a partition command, because a range or
+    -- a reclaim matches one way only. A pending way stays valid under a clean
+    -- and invalid under an invalidate.
+    cover "walker waits for the read-out lane at its end"
+      cmd_match != C_PART | seen_out_wait;
+    cover "read hits a way still to be read out"
+      cmd_match != C_PART | cmd_op = C_INVAL | seen_read_pending;
+    cover "write hits a way still to be read out"
+      cmd_match != C_PART | cmd_op = C_INVAL | seen_write_pending;
+    cover "miss rejected for a line still to be read out"
+      cmd_match != C_PART | cmd_op = C_CLEAN | seen_port_hazard;
+    cover "write around rejected for a line still to be read out"
+      cmd_match != C_PART | cmd_op = C_CLEAN | seen_around_hazard;
+    cover "replay rejected for a line still to be read out"
+      cmd_match != C_PART | cmd_op = C_CLEAN | seen_replay_hazard;
+    cover "miss finds its one way still to be read out"
+      cmd_match != C_PART | cmd_op = C_CLEAN | seen_victim_pending;
 
     for f : evict_t do
       retire_now[f] := false;

@@ -108,12 +108,14 @@ data='latest ordered write\|holds the latest write\|clean line matches memory\|u
 walk='of the scope left at done\|of the scope still cached after\|of the scope not in DRAM at done\|not the latest in DRAM at done'
 order='older than the latest write of its line\|out of order'
 scope='outside its scope'
+lane='install into a way still to be read out'
 
-# Full models; the walk model runs once for partition commands, once for range
-# commands and the reclaim
+# Full models; the walk model runs once for each partition command and once
+# for range commands and the reclaim
 run msg lnd_msg - -
 run pipe lnd_pipe - -
-run walk_part lnd_walk - - FIRST_CMD=0 LAST_CMD=1
+run walk_clean lnd_walk - - FIRST_CMD=0 LAST_CMD=0
+run walk_inval lnd_walk - - FIRST_CMD=1 LAST_CMD=1
 run walk_range lnd_walk - - FIRST_CMD=2 LAST_CMD=4
 
 # Each rule switched off
@@ -138,8 +140,11 @@ run walk_no_reserved lnd_walk FIX_WALK_RESERVED "$walk" FIRST_CMD=0 LAST_CMD=1
 run walk_no_keep_resv lnd_walk FIX_WALK_KEEP_RESV "$ownership" FIRST_CMD=0 LAST_CMD=1
 run walk_no_drain_all lnd_walk FIX_DRAIN_ALL "$walk" FIRST_CMD=0 LAST_CMD=1
 run walk_no_drain_retire lnd_walk FIX_DRAIN_RETIRE "deadlock\\|walk completes" FIRST_CMD=0 LAST_CMD=1
-run walk_no_out_hold lnd_walk FIX_OUT_HOLD "$order\\|$data\\|$walk" FIRST_CMD=0 LAST_CMD=1
 run walk_no_out_drain lnd_walk FIX_OUT_DRAIN "$walk" FIRST_CMD=0 LAST_CMD=1
+run walk_no_lane_victim lnd_walk FIX_LANE_VICTIM "$order\\|$data\\|$lane" FIRST_CMD=0 LAST_CMD=1
+run walk_no_lane_match lnd_walk FIX_LANE_MATCH "$order\\|$data\\|$lane" FIRST_CMD=0 LAST_CMD=1
+run walk_no_lane_load lnd_walk FIX_LANE_LOAD "$order\\|$data\\|$lane" FIRST_CMD=0 LAST_CMD=1
+run walk_no_lane_live lnd_walk FIX_LANE_LIVE "$order\\|$data" FIRST_CMD=0 LAST_CMD=1
 
 # DRAM controller models
 dmc_data='last write accepted before it\|reach DRAM out of order\|DRAM holds the last accepted write'
