@@ -30,9 +30,9 @@ requires the verifier to report the expected violation, and it prints the trace
 of rules that leads there. A run therefore fails if the full model finds an error
 or if a copy without a fix no longer finds its counterexample.
 
-A run can also set other constants of a model. The walk model is run twice in
-this way, once for the partition commands and once for the range commands and
-the reclaim, to keep each run short. The walk model has cover points as well, one
+A run can also set other constants of a model. The walk model is run three
+times in this way, once for the clean of a partition, once for its invalidate
+and once for the range commands and the reclaim, to keep each run short. The walk model has cover points as well, one
 for each case it is meant to reach, and its verifier fails if one of them is
 never reached.
 
@@ -107,20 +107,23 @@ Walk model
 ``lnd_walk.m`` keeps the clock, the stalls and bypasses, the MSHRs with replay and
 re-arm, and the eviction table of ``lnd_pipe.m``. The set has two ways and two
 lines (X and Y), and there are two ports, two MSHRs and two eviction entries.
-Partition P allocates in way 0 and is the partition walked, partition Q owns way
-1, and a third partition has an empty mask. The ports send two requests in all,
+Partition P allocates in way 1 and is the partition walked, partition Q owns way
+0, and a third partition has an empty mask. The ports send two requests in all,
 each a read or partial write of P or a partial write of the empty-mask partition,
-which goes around the cache into the eviction buffer.
+which goes around the cache into the eviction buffer. P allocates in the higher
+way because a walk slot writes back the lowest dirty way itself and hands the
+others to the read-out lane. P's victim choice and the replays of its MSHRs
+therefore meet the way in the lane.
 
 The command is accepted in the start state. At that point older write-backs of X
-and Y fill the eviction buffer until their B responses arrive. Way 0 holds
+and Y fill the eviction buffer until their B responses arrive. Way 1 holds
 nothing, X dirty, or X dirty and still reserved by the MSHR that installed it,
 with a read of port 1 left to replay. That replay waits because port 1 has not
-taken an earlier response. Way 1 holds nothing, or Y dirty for P (a way P lost)
+taken an earlier response. Way 0 holds nothing, or Y dirty for P (a way P lost)
 or for Q. The commands are clean and invalidate of P, clean and invalidate of a
-range that holds X only, and a reclaim of the lines P owns in way 1.
-``make model`` runs the two partition commands as ``walk_part`` and the other
-three as ``walk_range``.
+range that holds X only, and a reclaim of the lines P owns in way 0.
+``make model`` runs the clean of P as ``walk_clean``, the invalidate of P as
+``walk_inval`` and the other three commands as ``walk_range``.
 
 The walker sends a first visit to the set. The result of a walk slot reaches the
 walker one cycle after S2, and while it lists dirty ways left, the walker sends a
@@ -129,12 +132,87 @@ installs and replays. When a port queue could issue in the same cycle, the model
 lets the arbiter pick either, which covers the share of one slot in four and any
 other share. A walk slot writes back its lowest dirty way through an eviction
 entry. While the read-out lane is empty it makes every further dirty way it
-can reserve an entry for clean or invalid as well and hands it to the lane,
-which reads the way's data out into its reserved entry in any later step. S0
-issues no slot while the lane holds a way or while the walk slot in S2 found
-more than one dirty way of the scope. When a result lists no dirty way, the
-walker waits for the lane to be empty, then notes every eviction entry live
-in that step and is done when all of them have retired.
+can reserve an entry for clean or invalid as well and hands it to the lane.
+When a result lists no dirty way, the walker waits for the lane to be empty,
+then notes every eviction entry live in that step and is done when all of them
+have retired.
+
+A way handed to the lane is pending from the clock edge that ends the walk
+slot's S2, so the slot that reaches S1 in the next cycle compares against it.
+It stays pending until its read-out allocates the reserved entry, which makes
+the entry live for the next S1 lookup and wakes every sleeping queue and
+replay. The read-out reads the way's data and allocates the entry in one step,
+which may fire between any two clock edges. The model has no data array banks,
+so it leaves out the conditions of a free cycle and the lane's slot on the
+maintenance source, and its read-outs cover every cycle that either could
+give. S0 holds no source for the lane. At S1 a port request or a replay
+leaves the pending ways out of its victim choice and is marked when its line
+is the line of a pending way. At S2 a marked slot that does not hit is
+rejected as a line hazard, a replay included, and sleeps until a wake-up. A
+wake-up after the slot issued counts, for a replay as for a queue. A slot that
+hits a pending way is served as usual, and a write makes the way dirty again.
+
+The rules of the walk and the lane each have a constant in ``lnd_walk.m``,
+and ``make model`` runs a copy with each of them set to ``false``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Constant
+     - Copy
+     - Rule
+   * - ``FIX_WALK_WRITEBACK``
+     - ``walk_no_writeback``
+     - A dirty way is written back before an invalidate drops it.
+   * - ``FIX_WALK_LEFT``
+     - ``walk_no_left``
+     - The walker sends later visits for the dirty ways a result lists.
+   * - ``FIX_RECHECK_DIRTY``
+     - ``walk_no_recheck_dirty``
+     - A later visit writes back a listed way only if it is still dirty.
+   * - ``FIX_RECHECK_MATCH``
+     - ``walk_no_recheck_match``
+     - A later visit writes back a listed way only if it still matches.
+   * - ``FIX_WALK_RESERVED``
+     - ``walk_no_reserved``
+     - An installed reserved way is walked like any other.
+   * - ``FIX_WALK_KEEP_RESV``
+     - ``walk_no_keep_resv``
+     - An invalidate keeps the reserved bit of a way.
+   * - ``FIX_DRAIN_ALL``
+     - ``walk_no_drain_all``
+     - Done waits for every eviction entry live at the last result.
+   * - ``FIX_DRAIN_RETIRE``
+     - ``walk_no_drain_retire``
+     - An entry that retires in the cycle of the last result is not waited
+       for.
+   * - ``FIX_OUT_DRAIN``
+     - ``walk_no_out_drain``
+     - The walker waits for the read-out lane to be empty before it notes the
+       live entries.
+   * - ``FIX_LANE_VICTIM``
+     - ``walk_no_lane_victim``
+     - A pending way is never a victim.
+   * - ``FIX_LANE_MATCH``
+     - ``walk_no_lane_match``
+     - A slot whose line is the line of a pending way, and that does not
+       hit, is rejected at S2.
+   * - ``FIX_LANE_LOAD``
+     - ``walk_no_lane_load``
+     - The ways are pending from the clock edge that ends the walk slot's S2.
+   * - ``FIX_LANE_LIVE``
+     - ``walk_no_lane_live``
+     - A way stays pending until the entry of its read-out is live.
+   * - ``FIX_REPLAY_WINDOW``
+     - ``walk_no_replay_window``
+     - A replay rejected at S2 counts a wake-up that came after it issued.
+
+Two copies change the lane's timing instead of dropping a check. Without
+``FIX_LANE_LOAD`` the slot at S1 in the cycle after the walk slot's S2 does
+not see the new pending ways. Without ``FIX_LANE_LIVE`` a read-out lets its
+way go when it reads the data, and its entry is allocated at the next clock
+edge.
 
 An observer beside the model notes the lines dirty in the scope at acceptance
 and their data, the cycle the walk passes the set (S2 of the first visit), the
@@ -176,9 +254,8 @@ second table.
        are requests and walks, because each re-arm needs the line to be dropped by a
        consume-once read, a walk or a victim choice (a larger count is reported as a
        livelock).
-       The pipeline and walk models also require that a hit at the head of a port
-       queue is never held at S0 by MSHR or eviction occupancy. In the walk
-       model the hold of the read-out lane may hold it.
+       The pipeline model also requires that a hit at the head of a port
+       queue is never held at S0 by MSHR or eviction occupancy.
 
 .. list-table::
    :header-rows: 1
@@ -192,6 +269,11 @@ second table.
        holds. Entries of one line send AW oldest first, as in the message model.
    * - Scope
      - A walk slot changes only valid ways that match its command.
+   * - Read-out lane
+     - An install never writes a pending way. A line still to be read out
+       counts as the youngest write of its line in memory, so the Data
+       properties fail when a miss fetches the line from DRAM, or a write
+       around the cache enters the eviction buffer, before the read-out.
    * - Cache at done
      - No valid way of the scope is dirty unless its line was installed or
        written after the walk passed the set. After an invalidate, no valid way
@@ -201,8 +283,7 @@ second table.
        moment or newer data. Every line that the walk cleaned, invalidated or
        wrote back has its latest write in DRAM. Both hold unless the line was
        written after the pass. DRAM here means DRAM itself, without the eviction
-       buffer. A way still to be read out counts as the youngest write of its
-       line on the way to DRAM in the invariants of the pipeline model.
+       buffer.
    * - Progress
      - No reachable state is stuck, and from every reachable state the walk can
        still reach done (a Rumur liveness property). The re-arm bound of the
@@ -214,10 +295,14 @@ second table.
        changed, or writes back a line installed after the pass. A miss evicts a
        line dirty at acceptance before the pass, a miss copies from a write-back,
        a write hits after the pass, and a replay misses after the walk and
-       re-arms. A walk slot hands a way to the read-out lane, and the walker
-       waits for the lane at its end (both reached in ``walk_part``, because a
-       range or a reclaim matches one way only). The walker waits for
-       write-backs at its end. Done comes with a line
+       re-arms (except in ``walk_clean``, where nothing drops a line). A walk
+       slot hands a way to the read-out lane, and the walker waits for the
+       lane at its end. Under a clean a read and a write hit a pending way.
+       Under an invalidate a port miss and a write around the cache are
+       rejected as line hazards, a replay is rejected as one, and a miss finds
+       its one way pending. The lane's cases are reached in ``walk_clean`` and
+       ``walk_inval`` only, because a range or a reclaim matches one way and
+       hands none over. The walker waits for write-backs at its end. Done comes with a line
        of the scope dirtied after the pass, and with a line dirty at acceptance
        that a write made dirty again before the pass.
 
@@ -227,9 +312,9 @@ Results
 The figures below were measured with ``dv/murphi/run.sh``, as ``make model``
 runs it, on an 8-core machine shared with other jobs at a load average of 6 to
 15. Every run used two verifier threads (``MODEL_THREADS=2``), and some ran
-next to other model runs, so the times are upper bounds. The walk runs are
-from one later run of ``MODEL_ONLY='walk*'`` with two verifier threads on six
-cores that nothing else used. Before the reductions
+next to other model runs, so the times are upper bounds. The walk runs used
+two verifier threads, the full models one after another and the copies
+beside them, at a load average of 7 to 12. Before the reductions
 of Stored states the message and pipeline models had 1,112,175 and 5,402,803
 states, and took 155 s with two threads and 348 s with one thread on the same
 machine at a load average of 3 to 7. If a run takes longer than five minutes
@@ -263,16 +348,21 @@ reductions, so the models explore the requests that the narrower replay rule
      - 2,852,238
      - 100 s
      - No error
-   * - Walk (``walk_part``)
+   * - Walk (``walk_clean``)
      - 2 ways, 2 lines, 2 ports, 2 MSHRs (3 targets), 2 eviction entries, 2 requests,
-       9 start states for each of clean and invalidate of a partition
-     - 4,976,135
-     - 145 s
+       9 start states of a clean of a partition
+     - 1,626,466
+     - 123 s
+     - No error, every cover point reached
+   * - Walk (``walk_inval``)
+     - The same, for the invalidate of a partition
+     - 2,992,362
+     - 279 s
      - No error, every cover point reached
    * - Walk (``walk_range``)
      - The same, for clean and invalidate of a range and for a reclaim
-     - 3,978,229
-     - 111 s
+     - 4,285,077
+     - 158 s
      - No error, every cover point reached
 
 Every copy with a rule switched off found its counterexample.
@@ -338,44 +428,60 @@ Every copy with a rule switched off found its counterexample.
      - 3 s
      - Counterexample found
    * - ``walk_no_writeback``
-     - 9,822
-     - 1 s
+     - 9,819
+     - 0 s
      - Counterexample found
    * - ``walk_no_left``
-     - 166,951
-     - 2 s
-     - Counterexample found
-   * - ``walk_no_recheck_dirty``
-     - 2,036,129
-     - 36 s
-     - Counterexample found
-   * - ``walk_no_recheck_match``
-     - 2,239,739
-     - 39 s
-     - Counterexample found
-   * - ``walk_no_reserved``
-     - 190,932
-     - 3 s
-     - Counterexample found
-   * - ``walk_no_keep_resv``
-     - 34,957
-     - 1 s
-     - Counterexample found
-   * - ``walk_no_drain_all``
-     - 481,953
+     - 156,949
      - 7 s
      - Counterexample found
-   * - ``walk_no_drain_retire``
-     - 2,670,594
-     - 41 s
+   * - ``walk_no_recheck_dirty``
+     - 2,362,232
+     - 112 s
      - Counterexample found
-   * - ``walk_no_out_hold``
-     - 623,355
+   * - ``walk_no_recheck_match``
+     - 2,370,500
+     - 170 s
+     - Counterexample found
+   * - ``walk_no_reserved``
+     - 203,862
      - 8 s
      - Counterexample found
+   * - ``walk_no_keep_resv``
+     - 34,800
+     - 0 s
+     - Counterexample found
+   * - ``walk_no_drain_all``
+     - 556,938
+     - 11 s
+     - Counterexample found
+   * - ``walk_no_drain_retire``
+     - 2,760,443
+     - 61 s
+     - Counterexample found
    * - ``walk_no_out_drain``
-     - 316,481
-     - 5 s
+     - 335,572
+     - 6 s
+     - Counterexample found
+   * - ``walk_no_lane_victim``
+     - 331,099
+     - 7 s
+     - Counterexample found
+   * - ``walk_no_lane_match``
+     - 644,010
+     - 12 s
+     - Counterexample found
+   * - ``walk_no_lane_load``
+     - 419,787
+     - 8 s
+     - Counterexample found
+   * - ``walk_no_lane_live``
+     - 2,052,985
+     - 48 s
+     - Counterexample found
+   * - ``walk_no_replay_window``
+     - 2,317,652
+     - 61 s
      - Counterexample found
 
 Rules for the specification
@@ -501,6 +607,27 @@ Walk done
   walk reaches its set. An entry that retires in that same cycle has had its B and
   is not waited for.
 
+Read-out lane
+  A way that a walk slot hands to the read-out lane is pending from the cycle
+  after the slot's S2 until the eviction entry of its read-out is live for S1
+  lookups, so S1 finds the line in one of the two in every cycle. A lane that
+  takes the way one cycle late, or that lets the way go when it reads the
+  bank rather than when the entry is live, lets a miss take the way or fetch
+  the line from DRAM. A pending way is never a victim. A port request or
+  replay whose line is the line of a pending way, and that does not hit, is
+  rejected at S2 and sleeps until a wake-up. An invalidate hands over an
+  installed reserved way like any other, so the MSHR of that way can still
+  have reads to replay. Its replay then misses and is rejected instead of
+  re-arming, and the install after the re-arm cannot meet a pending way
+  because the re-arm waits for the read-out's entry. A rejected replay
+  counts a wake-up that came after it issued, as a queue does. Otherwise the
+  allocation of the read-out's entry and the entry's retirement can both
+  fall between the replay's S0 and its S2, and the replay, and the requests
+  rejected behind it, sleep for good. The wake-up at the allocation
+  shortens the wait, but no property of the model needs it, because the
+  retirement of the entry wakes the queues as well. A copy of the walk model
+  without it, run by hand for the invalidate of P, finds no error.
+
 Lines the walk affects
   A later visit can write back a line that was installed or written after the walk
   passed the set, if the line sits in a way that the first visit left dirty, and an
@@ -557,9 +684,19 @@ The walk model is cut down further. It leaves out the following.
 * More than two requests, and every request other than reads and partial writes.
   Consume-once reads, full-line and stash writes and non-allocating reads are
   left out, and partition Q sends nothing. Lines of Q therefore come only from the
-  start state, and no request of P allocates in the way P lost.
+  start state, and no request of P allocates in the way P lost. A consume-once
+  hit on a pending way, which leaves the way invalid and still pending, is not
+  modelled. An invalidate leaves a pending way in the same state.
 * The timing of the write-back data. The model takes it at S2, so the read of the
-  way at S3 and its arrival in the eviction buffer are not modelled.
+  way at S3 and its arrival in the eviction buffer are not modelled. A write
+  that hits a pending way also writes its data at S2, so a read-out sees it
+  whole or not at all, which the design gets by reading the bank only in a
+  cycle with no S3 access or S6 write to it.
+* The read-out lane's slot on the maintenance source and the conditions of a
+  free cycle (the bank, the eviction buffer's line port and the report
+  queue). A read-out can happen in any step, so the model does not bound the
+  time a way stays pending, and it has no lane slot, a bubble in which S0
+  issues nothing while a source is ready.
 * Fairness between the walk and port misses. A later visit and a port miss
   compete for each eviction entry that frees, and a walk that always loses is not
   reported, because the model's requests are finite.
@@ -680,7 +817,7 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        same port, with memory latency swept so the fill lands on every cycle of the
        write's S0 to S2. The write must be acknowledged within 200 cycles.
    * - Write-back before invalidate (walk)
-     - Y is dirty in way 1 for P, a way P lost, and the eviction buffer is full. An
+     - Y is dirty in way 0 for P, a way P lost, and the eviction buffer is full. An
        invalidate of P visits the set and drops Y without writing it back, so DRAM
        and the eviction buffer hold only older data of Y.
      - Top test ``top_maint_ops``. An invalidate of a partition whose dirty lines
@@ -691,20 +828,20 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        may hit. Slice test ``walk_scope`` covers one set with the eviction buffer
        full, for every kind of command.
    * - Dirty ways left (walk)
-     - X in way 0 and Y in way 1 are dirty lines of P, and the eviction buffer is
-       full at the first visit of a clean of P. The result lists both ways, the
-       walker ignores it, and it is done after the two older B responses with X
-       and Y still dirty.
+     - Y is dirty in way 0 for P, a way P lost, and the eviction buffer is
+       full at the first visit of a clean of P. The result lists way 0, the
+       walker ignores it, and it is done after the two older B responses with
+       Y still dirty.
      - Top test ``top_maint_ops``, clean, with the eviction buffer held full at
        the first visit. After done every line of the scope must be clean (an
        invalidate that follows writes nothing back) and DRAM must hold it. Slice
        test ``walk_scope`` requires each dirty line of the scope to be written
        back exactly once.
    * - Recheck of dirty (walk)
-     - X is dirty in way 0 and the eviction buffer is full, so the first visit of a
-       clean of P leaves way 0. Port 0 writes Y in P, whose miss evicts X and
-       reserves way 0, and then writes part of X with an empty mask. A later visit
-       that does not recheck writes way 0 back, with the tag still naming X and the
+     - X is dirty in way 1 and the eviction buffer is full, so the first visit of a
+       clean of P leaves way 1. Port 0 writes Y in P, whose miss evicts X and
+       reserves way 1, and then writes part of X with an empty mask. A later visit
+       that does not recheck writes way 1 back, with the tag still naming X and the
        data array still holding the evicted bytes. Its entry follows the newer
        write of X, so DRAM would end with the older data.
      - Top test ``top_maint_evict_race``. Dirty lines of the scope with the
@@ -713,9 +850,9 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        cache or into its next fill. After done DRAM must hold the write. No slice
        test covers this case yet.
    * - Recheck of the scope (walk)
-     - X is dirty in way 0 and the eviction buffer is full, so the first visit of a
-       clean of a range that holds X leaves way 0. Port 0 writes Y in P, whose miss
-       evicts X and installs Y dirty in way 0. A later visit that does not recheck
+     - X is dirty in way 1 and the eviction buffer is full, so the first visit of a
+       clean of a range that holds X leaves way 1. Port 0 writes Y in P, whose miss
+       evicts X and installs Y dirty in way 1. A later visit that does not recheck
        the scope writes Y back, and an invalidate would remove it, although Y lies
        outside the range.
      - Top test ``top_maint_evict_race`` with a range command, where the evicting
@@ -723,7 +860,7 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        must see no write-back of that line before the test evicts it, and after an
        invalidate the line must still hit.
    * - Installed reserved way (walk)
-     - X is installed dirty in way 0, and its MSHR still has a read of port 1 to
+     - X is installed dirty in way 1, and its MSHR still has a read of port 1 to
        replay, which waits because port 1 has not taken an earlier response. A
        clean of P skips the reserved way and is done with X dirty.
      - Top test ``top_maint_install_gap``. A read miss of X with a write of X merged
@@ -734,14 +871,14 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        invalidate.
    * - Reservation kept (walk)
      - The same start state with an invalidate of P. The walk writes X back and
-       clears the reserved bit together with the valid bit, so way 0 is free while
+       clears the reserved bit together with the valid bit, so way 1 is free while
        the MSHR still has a read to replay.
      - Top test ``top_maint_install_gap`` with an invalidate, and slice test
        ``walk_rearm``. The held read must be answered with the written data after
        its MSHR re-arms, and the checker assertion that a reserved way has exactly
        one MSHR must hold.
    * - Every live write-back at done (walk)
-     - X is dirty in way 0 for P. Port 0 reads Y in P before the walk reaches the
+     - X is dirty in way 1 for P. Port 0 reads Y in P before the walk reaches the
        set, and its miss evicts X into the entry the first older B freed. The first
        visit finds nothing to do, and a walker that waits only for its own
        write-backs is done before X's write-back has its B.
@@ -762,6 +899,58 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        result, and requires done within a few cycles of the last retirement it
        waits for. A slice or top test that sweeps a B over the cycles around the
        walk's last result would cover it at the ports.
+
+   * - Pending way kept from victims (walk)
+     - X is dirty in way 1 and Y in way 0, both of P, and an invalidate of P
+       writes back Y and hands X to the read-out lane. Port 0's read of Y,
+       issued in the walk slot's S2 cycle, misses and takes way 1 as its
+       victim before the read-out, so the reservation drops X's data.
+     - No directed test yet. An invalidate of a partition with two dirty
+       lines in one set and a read miss of a third line of the partition,
+       issued 1 to 6 cycles behind the walk slot. DRAM must end with the data
+       of both lines, and the checker assertion that no victim is a pending
+       way must hold.
+   * - Pending line match (walk)
+     - The same start. Port 0 writes part of X with an empty mask in the
+       cycle after the walk slot's S2. The write goes around the cache into
+       the eviction buffer ahead of X's read-out, whose entry would then
+       carry the older data of the written group to DRAM after it.
+     - No directed test yet. The same set, with a partial write of the
+       handed-over line with an empty mask swept over the 10 cycles after
+       the walk slot's S2. DRAM must hold the write over the line, and the
+       held read of ``top_maint_install_gap`` with an invalidate, with a
+       second dirty line in a lower way, must return the written data.
+   * - Lane loaded in the cycle after S2 (walk)
+     - The same start. Port 0's read of X is issued in the walk slot's S2
+       cycle and reaches S1 in the next. A lane that takes X's way one cycle
+       later is not yet seen there, so the read misses, takes way 1 as its
+       victim and drops X's data before the read-out.
+     - No directed test yet. The same set, with a read miss of the
+       handed-over line issued in the walk slot's S2 cycle. It must return
+       the latest data, and no AR for the line may go out before its
+       read-out.
+   * - Pending until the entry is live (walk)
+     - The same start, with port 0 reading X. The read-out of X reads the
+       bank in the cycle the read is at S1. A lane that lets the way go at
+       that read leaves the lookup with neither a pending way nor an entry,
+       so the read misses, fetches X from DRAM ahead of the read-out's
+       write-back and installs the older data.
+     - No directed test yet. The same set, with the bank kept busy so that
+       the read-out falls on each cycle of a read miss of the handed-over
+       line from its S0 to its S2. The read must return the latest data.
+
+   * - Wake-up window of a replay (walk)
+     - X is installed dirty in way 1 and still reserved, with a read of port
+       1 to replay, and Y is dirty in way 0, both of P. An invalidate of P
+       writes back Y and hands X to the lane. The replay issues in the walk
+       slot's S2 cycle and is marked at S1. The read-out's entry is
+       allocated and retires before the replay reaches S2. The replay is
+       rejected and sleeps, and no wake-up is left to come.
+     - No directed test yet. ``top_maint_install_gap`` with an invalidate
+       and a second dirty line of the partition in a lower way, with the
+       held read released so that its replay issues in each of the cycles
+       around the walk slot's S2 and memory answering write-backs at once.
+       The held read must complete.
 
 ``make model`` prints the trace of every counterexample it finds and keeps the
 full trace, with every state, in the run's log in ``build/murphi``. Because the

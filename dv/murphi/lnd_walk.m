@@ -37,6 +37,7 @@ const
   FIX_LANE_MATCH : true;
   FIX_LANE_LOAD : true;
   FIX_LANE_LIVE : true;
+  FIX_REPLAY_WINDOW : true;
 
 type
   line_t : 0..NUM_LINES-1;
@@ -1288,7 +1289,7 @@ ruleset pick_walk : boolean do
         elsif s2.lmatch then
           -- line hazard: wait for a wake-up unless one came since the issue
           seen_replay_hazard := true;
-          mshr[m].replay_sleep := !mshr[m].replay_woken;
+          mshr[m].replay_sleep := !(FIX_REPLAY_WINDOW & mshr[m].replay_woken);
           mshr[m].replay_woken := false;
         else
           -- re-arm: the walk invalidated the line after the install

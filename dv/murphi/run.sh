@@ -145,6 +145,7 @@ run walk_no_lane_victim lnd_walk FIX_LANE_VICTIM "$order\\|$data\\|$lane" FIRST_
 run walk_no_lane_match lnd_walk FIX_LANE_MATCH "$order\\|$data\\|$lane" FIRST_CMD=0 LAST_CMD=1
 run walk_no_lane_load lnd_walk FIX_LANE_LOAD "$order\\|$data\\|$lane" FIRST_CMD=0 LAST_CMD=1
 run walk_no_lane_live lnd_walk FIX_LANE_LIVE "$order\\|$data" FIRST_CMD=0 LAST_CMD=1
+run walk_no_replay_window lnd_walk FIX_REPLAY_WINDOW "deadlock\\|walk completes" FIRST_CMD=1 LAST_CMD=1
 
 # DRAM controller models
 dmc_data='last write accepted before it\|reach DRAM out of order\|DRAM holds the last accepted write'
