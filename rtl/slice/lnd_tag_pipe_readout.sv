@@ -240,7 +240,7 @@ module lnd_tag_pipe_readout
   // the bank and the line port free. Raise the offer only when the maintenance source has
   // no offer waiting, and hold it with its set until it is granted, so that every offer the
   // arbiter sees keeps its set until its grant.
-  assign offer_want = head_valid_q && (wait_q == OfferWait) && (bubble_q == '0);
+  assign offer_want = head_valid_q && (wait_q == OfferWait) && !launch && (bubble_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
