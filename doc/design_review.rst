@@ -310,6 +310,45 @@ requirements. These findings held.
        ``walk_under_writebacks``; data array tests ``data_array_16`` and
        ``data_array_1024``; eviction buffer tests ``evict_slice0``,
        ``evict_slice1`` and ``evict_slice3``
+   * - 34
+     - A flush of a partition with 15 dirty ways in one set in 64, while
+       three ports keep data bank 0 busy with hits and a fourth reads a line
+       of another partition in one of those sets. The read-out lane held
+       every request to the set until its last line was read and stopped
+       every slot while a line waited, so that read took 63 to 78 cycles
+       from AR to its first beat, against the 58 that the 44-cycle issue
+       bound gives.
+     - high
+     - No slot is held for the lane. A handed-over way stays pending until
+       its eviction entry is found at S1, pending ways are never victims,
+       and a slot of a pending line is refused unless it is a read that
+       hits. A way that has waited 4 cycles for a free bank cycle takes an
+       empty slot of the maintenance source, which the lane raises only over
+       no waiting offer and holds with its set until its grant.
+     - Top tests ``top_readout_bound``, ``top_readout_bound_1024`` and
+       ``top_readout_meet``; slice tests ``walk_pending_lines``,
+       ``walk_lane_window`` and ``readout_reports_under_errors``; the walk
+       protocol model and its copies ``walk_no_lane_victim``,
+       ``walk_no_lane_match``, ``walk_no_lane_load`` and ``walk_no_lane_live``
+   * - 35
+     - With the holds gone, a stream of reads that report data errors in
+       every S5 cycle keeps the lane's report queue full, and a lane that
+       reads out only with report room never finishes its set, so the flush
+       never ends.
+     - medium
+     - The lane's granted empty slot reads out even with the queue full,
+       because the slot's own empty S5 cycle frees a place first.
+     - Slice test ``readout_reports_under_errors``
+   * - 36
+     - If the maintenance source may change its set while it is offered (the
+       lane taking over from a waiting walker offer), the walk bound of 9
+       cycles no longer holds: a run of the walk proof with one change gave
+       14.
+     - low
+     - The lane raises its offer only when the source has none waiting and
+       keeps its set until the grant.
+     - Slot proofs ``walk``, ``port`` and ``contended``; the checker
+       assertion on the held offer
 
 Review of the walk, prefill and replay rules
 --------------------------------------------

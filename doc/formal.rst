@@ -71,12 +71,6 @@ on the copy and passes only if that proof reports FAIL. It is not part of CI.
      - k-induction, depth 20
      - ``smtbmc yices``
      - 34 s
-   * - ``lane/lane.sby``
-     - ``lnd_tag_pipe_readout``
-     - Full size, 16 sets
-     - k-induction, depth 20
-     - ``smtbmc yices``
-     - 10 s
 
 The times are those of one ``make formal`` run with ``FORMAL_JOBS=4``, which
 took 64 s in all on a machine heavily loaded by other work. An earlier run
@@ -87,8 +81,7 @@ faults f04 and f08 failed their proof in 5 s and 6 s. The times of
 ``slot/port.sby`` and ``slot/contended.sby`` are from a later ``make formal``
 run with ``FORMAL_JOBS=1`` on the arbiter with urgent ports, which passed
 every proof in 752 s on a shared machine. ``make formal-faults`` then
-caught all nine faults with one job, f09 in 8 s. The time of ``lane/lane.sby``
-is from a run of its own, and its fault f10 failed the proof in 4 s.
+caught all nine faults with one job, f09 in 8 s.
 
 Epoch commit
 ------------
@@ -220,13 +213,13 @@ Installs, replays and prefill are not offered, because they go ahead of every
 port by design and their number is bounded by the MSHRs and the prefill
 queue, not by the arbiter. The walker may offer a slot in any set.
 
-The harness drives the candidates as the arbiter sees them, after the holds
-of the read-out lane, and keeps the walker's offer and the followed request
-offered until they are granted. The proofs therefore assume that no read-out
-hold withdraws them, and they do not cover the end of an urgent turn that
-such a hold causes. The checker assertions of the same bounds restart their
-counts when a hold withdraws the candidate. :doc:`interface` (Progress under
-load) states what a read-out adds.
+The harness keeps the walker's offer and the followed request offered, each
+with its set, until they are granted. In the slice the walker and the read-out
+lane share that source, and the lane raises its offer only while the source has
+no offer waiting and holds it with its set until the grant, so the source keeps
+that assumption. Runs of copies of these harnesses in which the walker's set
+may change every cycle while offered still proved the port bounds of 13 and
+44 cycles, but not the walk bound of 9.
 
 The arbiter makes a port queue urgent once it has waited 4 cycles with credit,
 one queue at a time and in turn, as the slice notes describe. Two proofs bound
@@ -278,18 +271,13 @@ never hold the bank beyond their own S3 cycle.
 Read-out lane
 -------------
 
-The harness holds the read-out lane of the tag pipeline and a model of the
-pipeline around it. S0 issues a slot in any cycle but a stop, and the S3
-access, the eviction line transfer, the S5 reports and the S6 write each come
-only from a slot issued the right number of cycles before. A walk slot hands
-over any set of ways but way 0 while the lane has room. The proof shows that
-the lane holds a set for at most 15 cycles per way handed over plus 2, that a
-stop of S0 lasts at most 7 cycles, and that a chosen way is read within 14
-cycles, with helper invariants on the wait count, the report room and the
-pick that make the induction close. Tightening either bound by one cycle
-gives a counterexample. The data array, the eviction buffer and the real
-pipeline are left out, and whether the slice reaches these bounds was not
-shown. Fault f10 (a wait limit of 15 cycles instead of 8) fails the proof.
+The read-out lane has no proof of its own. Its bounds and rules are checked by
+the concurrent assertions below in every simulation only: a chosen way is
+read within K + 20 cycles of its choice (24 with K of 4), the lane's offer
+keeps its set until its grant and is raised over no waiting offer, the granted
+slot is empty and its S3 cycle meets every read-out condition, and a line that
+was handed over is pending at S1 until its eviction entry is found by the S1
+lookup.
 
 Checker assertions
 ------------------
@@ -320,10 +308,12 @@ Checker assertions
        fewer than 13 cycles if no other candidate is in its bank and fewer
        than 44 cycles otherwise. While a port is urgent, no other port is
        granted a request to its set or a partial write to its bank
-   * - Read-out lane
-     - ``lnd_tag_pipe_chk``: the lane holds its set for at most 15 cycles per
-       way plus 2, a stop of S0 lasts at most 7 cycles, at most one stop per
-       way, and no slot issues during a stop
+   * - Read-out lane (no proof)
+     - ``lnd_tag_pipe_chk``: a chosen way read within K + 20 cycles, the
+       offer raised over no waiting offer and held with its set until its
+       grant, the granted slot empty with a free bank and line port at its
+       S3, a handed-over line pending at S1 or found by the eviction lookup,
+       no victim, install or allocation in a pending way
 
 Planted faults
 --------------

@@ -150,9 +150,10 @@ make target named in its row.
 | Line lookups per cycle, uniform random single-beat hits on all four ports, no backpressure | at least 3.6 | 3.832 (`top_throughput`) | `make test` |
 | Longest address-handshake wait across 14 commits under hit traffic | at most 16 cycles | 4 cycles (`top_commit_traffic`) | `make test` |
 | Flush of one partition with every slice idle, 1024 sets, no dirty lines, command to done | at most 1,200 cycles | 1,034 cycles (`top_maint_perf`) | `make test` |
-| Flush of a partition of four dirty ways (16,384 write-backs), 1024 sets | at most 1,200 cycles plus the write-back drain | 19,114 cycles, of which 19,097 are the drain from the first AW to the last B (`top_maint_perf`) | `make test` |
-| Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 3.515 against 3.828 lines per cycle, 0.918 (`top_maint_perf`) | `make test` |
-| The same with 2,048 hit lines, 48 reads outstanding per port, memory latency 60 cycles and B 30 cycles after the data, eight draws of the hit lines | at least 0.75 on every draw | 0.8512 to 0.8750, mean 0.8657, flushes of 10,242 to 10,416 cycles (`top_maint_hit_share`) | `make test` |
+| Flush of a partition of four dirty ways (16,384 write-backs), 1024 sets | at most 1,200 cycles plus the write-back drain | 19,129 cycles (`top_maint_perf`) | `make test` |
+| Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 0.906 (`top_maint_perf`) | `make test` |
+| The same with 2,048 hit lines, 48 reads outstanding per port, memory latency 60 cycles and B 30 cycles after the data, eight draws of the hit lines | at least 0.75 on every draw | 0.8278 to 0.8503, mean 0.8413, flushes of 10,086 to 10,263 cycles (`top_maint_hit_share`) | `make test` |
+| Worst read of port 3, AR handshake to first R beat, to a set whose 15 dirty lines a flush reads out while ports 0 to 2 keep its data bank busy | at most 58 cycles (the 14-cycle hit plus the 44-cycle issue bound) | 14 cycles at 16 sets, 15 at 1024 sets (`top_readout_bound`, `top_readout_bound_1024`) | `make test` |
 | Write-back rate of a flush, 16 dirty lines per set, every slot taken, 60-cycle entry hold | reported | 0.492 lines per cycle per slice, against 0.516 that the eviction buffer retires (`maint_walk_rate`) | `make test` |
 | Prefill lines per cycle, memory latency 60 to 200 cycles | reported | 0.205 (0.415 at 60 cycles, 0.147 at 200) (`top_prefill_rate`) | `make test` |
 | Lines per cycle of ports 1 to 3 with random misses while port 0 holds RREADY low | reported | 0.666, against 0.651 without the hold (`top_rready_hold`) | `make test` |
@@ -172,7 +173,8 @@ link between two units has one time in the period: the driving unit's output
 delay and the receiving unit's input delay add up to one period, with the
 split taken from the worst paths of each link in a synthesis of the whole
 block with its unit borders kept (`make pnr-links`). Each unit was laid out
-once on the RTL of this release by its own target (`make pnr-<unit>
+once, on the RTL before the present read-out lane and the port's registered
+free-entry offer, by its own target (`make pnr-<unit>
 PNR_THREADS=4`), one after another on an 8-core machine that ran simulations
 at the same time, and the
 routed netlist of every unit was proved equal to its RTL by the equivalence
@@ -186,8 +188,8 @@ with no router DRC violation.
 | Crossbar | 311,102 | 96 | 50,763 | 44.4% | +71.0 / +29.6 ps | +326.0 / +33.2 ps | 11.8 min | proved, 50 s |
 | Slice, 16 sets | 276,619 | 110 | 46,191 | 42.8% | +184.8 / +36.4 ps | +255.4 / +19.1 ps | 5.3 min | proved, 85 s |
 
-The gate-level steps (`make pnr-gate-reset pnr-gate-random PNR_THREADS=4`)
-synthesized the whole block at 16 sets (1,306,178 cells, -24.1 ps with ideal
+The gate-level steps (`make pnr-gate-reset pnr-gate-random PNR_THREADS=4`),
+run on that same earlier RTL, synthesized the whole block at 16 sets (1,306,178 cells, -24.1 ps with ideal
 clocks, which the gate-level tests do not need). Started from unknown values, the netlist left reset with every AXI
 valid and ready signal of the slave and master ports, PREADY, PSLVERR and the
 interrupt known in all 130 cycles checked from two cycles into reset
@@ -207,7 +209,7 @@ not in the line figure.
 `make formal` proved the properties below (`doc/formal.rst`), with the
 times of the final `.ci/run`, four proofs at a time. Each proof failed on its
 planted fault in `make formal-faults` or in the MSHR and eviction fault
-tables.
+tables. The read-out lane has no proof (see known issues).
 
 | Proof | Kind | Time |
 |---|---|---|
@@ -218,7 +220,6 @@ tables.
 | Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 10 s |
 | Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 2 s and 80 s |
 | Port request issued within 44 cycles while other ports send to its set and bank, other ports' partial writes held off its bank | k-induction, depth 20 | 11 s |
-| Read-out lane: a set held at most 15 cycles per line plus 2, a stop of every slot at most 7 cycles, a chosen line read within 14 | k-induction, depth 20 | 7 s |
 
 In the final `.ci/run`, `make mutants` killed 35 of the cache's 37 rows, and
 m18 and m35 survive and are proved equivalent (`dv/mutants/README.rst`).
@@ -231,9 +232,10 @@ model) and 2,852,238 states (pipeline model) without error, in 149 s and
 100 s with two verifier threads, and each of their 13 copies with one rule
 left out found its counterexample. These two were not run again after the
 read-out lane, which they do not model. The walk model, which holds the
-lane, explores 4,976,135 and 3,978,229 states (by partition and by range)
-without error in 145 s and 111 s with two threads, and each of its 10 copies
-with one rule left out finds its counterexample.
+lane, explores 1,626,466 and 2,992,362 states for the clean and the
+invalidate of a partition and 4,285,077 for the range commands, without
+error, in 123 s, 279 s and 158 s with two threads each on a shared machine,
+and each of its 14 copies with one rule left out finds its counterexample.
 
 ## Known issues
 
@@ -242,6 +244,9 @@ below are open.
 
 Targets missed or not fully shown:
 
+- The layout, the equivalence proofs and the gate-level steps of
+  `make pnr` have not been run on the present RTL of the slice and the port.
+  The figures of Layout results are those of the earlier RTL.
 - The whole block synthesized at 1024 sets (`make synth`) misses 2.604 ns
   by 30.8 ps with ideal clocks (total negative slack 532.6 ps), on the search
   for a free entry in the reorder buffer of port 3 (`valid_q` to `next_q` of
@@ -283,19 +288,17 @@ Weaknesses found and left open:
   the same request until it is granted unless it had a grant in the last
   three cycles, which rests on the input queue's rewind timing and is not
   proved (`doc/formal.rst`).
-- A maintenance command's read-out of a set's further dirty lines holds
-  requests to that set for up to 15 cycles per line plus 2 (227 cycles), and
-  a line that has waited 8 cycles for its bank stops every slot for up to 7
-  cycles. A request held back in its port's urgent turn loses the turn, and
-  its total wait in that case has no proved or checked bound. The lane's
-  bounds are proved on a model of the pipeline (`lane/lane.sby`), and the
-  tests come nowhere near them (two stops in the whole regression, the
-  longest 3 cycles).
+- The read-out lane has no formal proof. Its bounds (a chosen way read
+  within 24 cycles, the slot offer held with its set until its grant) and the
+  pending-line rules are checked by assertions in simulation only. A copy of
+  the old lane proof rewritten for the present lane held every property in a
+  bounded run to depth 16 but was never run to a proof.
 - Under hits a flush is paced by the read-out lane, which takes one set at a
-  time (about 10 cycles per set with four dirty ways), not by the eviction
-  buffer: the flush of `top_maint_hit_share` takes about 10,300 cycles. A
-  lane of two sets flushed in about 8,240 cycles but gave a lower share
-  (0.79 to 0.84) and missed the slice clock in its first form.
+  time: the flush of `top_maint_hit_share` takes about 10,100 to 10,300
+  cycles.
+- A request refused because its line waits in the read-out lane retries at
+  every wake-up of its queue, and each retry takes a slot, where the old hold
+  of the set took none.
 - The walker's unit testbench models a pipeline that writes back one line
   per slot, so the lane's path is tested only in the slice and top-level
   tests and the walk model. The eviction buffer proof does not cover
