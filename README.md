@@ -160,7 +160,7 @@ make target named in its row.
 | Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 62.4%, 65.3%, 136.4% and 135.9% of the mean, worst address wait 422 cycles (`top_fairness`) | `make test` |
 | Worst read time of a port whose set two other ports keep busy, AR handshake to last R beat, eight patterns | at most 256 cycles (the test's own bound) | 23 cycles (`top_set_contention`) | `make test` |
 | Time that six more merged writes per MSHR add to the worst read replay, all 32 MSHRs of a slice | reported | 160 cycles (530 against 370 from AR to first R) (`top_replay_wait`) | `make test` |
-| Worst setup slack of the whole block at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | -30.8 ps, total negative slack -532.6 ps, layout estimate +16 ps (1,192,179 cells, 1,000 RAM macros, see known issues) | `make synth` |
+| Worst setup slack of the whole block at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | +58.8 ps, total negative slack 0 | `make synth` |
 | Worst setup slack of one slice at 1024 sets, same conditions, with the link times of `syn/lnd_slice.sdc` on every input and output | at least 0 | +87.8 ps, total negative slack 0, layout estimate -40 ps (208,627 cells, see known issues) | `make synth SYNTH_TOP=lnd_slice` |
 | Worst setup slack of the crossbar, same conditions and link times | at least 0 | -229.0 ps, layout estimate -64 ps (251,063 cells, see known issues) | `make synth SYNTH_TOP=lnd_xbar SYNTH_PARAMS=` |
 | Worst setup slack of one port, same conditions and link times | at least 0 | -69.1 ps, layout estimate +13 ps (31,480 cells, see known issues) | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
@@ -247,17 +247,6 @@ Targets missed or not fully shown:
 - The layout, the equivalence proofs and the gate-level steps of
   `make pnr` have not been run on the present RTL of the slice and the port.
   The figures of Layout results are those of the earlier RTL.
-- The whole block synthesized at 1024 sets (`make synth`) misses 2.604 ns
-  by 30.8 ps with ideal clocks (total negative slack 532.6 ps), on the search
-  for a free entry in the reorder buffer of port 3 (`valid_q` to `next_q` of
-  `lnd_port_order`), whose unbuffered nets of 67, 39 and 36 loads take about
-  870 ps of the path. Its layout estimate meets the clock by 16 ps, and the
-  port's own layout meets it by 277.8 ps. The port is unchanged since a run
-  that missed by 0.9 ps, and two attempts in the slice before that did not
-  take the reorder paths off the edge. Synthesis draws the cells of the flat
-  block anew after a change of its logic anywhere, and the port's reorder
-  paths then land within about 50 ps of the clock. Repeated runs of one RTL
-  give the same netlist.
 - Synthesized alone with the link times of its constraints, the crossbar
   misses its 745 ps request link by 229.0 ps (layout estimate -64 ps), on
   the queue bypass from the link register through a net of 124 loads, and
