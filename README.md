@@ -160,10 +160,10 @@ make target named in its row.
 | Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 62.4%, 65.3%, 136.4% and 135.9% of the mean, worst address wait 422 cycles (`top_fairness`) | `make test` |
 | Worst read time of a port whose set two other ports keep busy, AR handshake to last R beat, eight patterns | at most 256 cycles (the test's own bound) | 23 cycles (`top_set_contention`) | `make test` |
 | Time that six more merged writes per MSHR add to the worst read replay, all 32 MSHRs of a slice | reported | 160 cycles (530 against 370 from AR to first R) (`top_replay_wait`) | `make test` |
-| Worst setup slack of the whole block at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | +58.8 ps, total negative slack 0 | `make synth` |
-| Worst setup slack of one slice at 1024 sets, same conditions, with the link times of `syn/lnd_slice.sdc` on every input and output | at least 0 | +87.8 ps, total negative slack 0, layout estimate -40 ps (208,627 cells, see known issues) | `make synth SYNTH_TOP=lnd_slice` |
+| Worst setup slack of the whole block at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | +58.8 ps, total negative slack 0, layout estimate +24 ps (1,201,296 cells) | `make synth` |
+| Worst setup slack of one slice at 1024 sets, same conditions, with the link times of `syn/lnd_slice.sdc` on every input and output | at least 0 | +37.3 ps, total negative slack 0, layout estimate -31 ps (208,613 cells, see known issues) | `make synth SYNTH_TOP=lnd_slice` |
 | Worst setup slack of the crossbar, same conditions and link times | at least 0 | -229.0 ps, layout estimate -64 ps (251,063 cells, see known issues) | `make synth SYNTH_TOP=lnd_xbar SYNTH_PARAMS=` |
-| Worst setup slack of one port, same conditions and link times | at least 0 | -69.1 ps, layout estimate +13 ps (31,480 cells, see known issues) | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
+| Worst setup slack of one port, same conditions and link times | at least 0 | +94.0 ps, total negative slack 0, layout estimate +41 ps (32,926 cells) | `make synth SYNTH_TOP=lnd_port SYNTH_PARAMS=` |
 
 ## Layout results
 
@@ -173,29 +173,29 @@ link between two units has one time in the period: the driving unit's output
 delay and the receiving unit's input delay add up to one period, with the
 split taken from the worst paths of each link in a synthesis of the whole
 block with its unit borders kept (`make pnr-links`). Each unit was laid out
-once, on the RTL before the present read-out lane and the port's registered
-free-entry offer, by its own target (`make pnr-<unit>
-PNR_THREADS=4`), one after another on an 8-core machine that ran simulations
-at the same time, and the
-routed netlist of every unit was proved equal to its RTL by the equivalence
-checker, with the macros compared at their pins. Every unit routed every net
-with no router DRC violation.
+once on the RTL of this release, by its own target (`make pnr-<unit>
+PNR_THREADS=4`), one after another on an 8-core machine that ran synthesis,
+proofs and simulations at the same time, and the routed netlist of every unit
+was proved equal to its RTL by the equivalence checker, with the macros
+compared at their pins. Every unit routed every net with no router DRC
+violation.
 
 | Unit | Cells | Macros | Area (um²) | Utilization | WC setup / hold | BC setup / hold | Flow time | Equivalence |
 |---|---|---|---|---|---|---|---|---|
-| Partition control with engines | 12,898 | 0 | 1,711 | 45.4% | +206.8 / +43.2 ps | +746.2 / +34.6 ps | 1.0 min | proved, 14 s |
-| Port | 38,977 | 4 | 6,455 | 43.1% | +277.8 / +58.0 ps | +368.4 / +31.8 ps | 2.9 min | proved, 40 s |
-| Crossbar | 311,102 | 96 | 50,763 | 44.4% | +71.0 / +29.6 ps | +326.0 / +33.2 ps | 11.8 min | proved, 50 s |
-| Slice, 16 sets | 276,619 | 110 | 46,191 | 42.8% | +184.8 / +36.4 ps | +255.4 / +19.1 ps | 5.3 min | proved, 85 s |
+| Partition control with engines | 12,898 | 0 | 1,711 | 45.4% | +206.8 / +43.2 ps | +746.2 / +34.6 ps | 0.7 min | proved, 4 s |
+| Port | 40,086 | 4 | 6,568 | 43.0% | +277.8 / +47.3 ps | +370.2 / +31.1 ps | 1.5 min | proved, 17 s |
+| Crossbar | 311,102 | 96 | 50,763 | 44.4% | +71.0 / +29.6 ps | +326.0 / +33.2 ps | 8.8 min | proved, 60 s |
+| Slice, 16 sets | 281,406 | 110 | 46,311 | 42.8% | +168.8 / +45.5 ps | +240.6 / +19.6 ps | 9.1 min | proved, 131 s |
 
 The gate-level steps (`make pnr-gate-reset pnr-gate-random PNR_THREADS=4`),
-run on that same earlier RTL, synthesized the whole block at 16 sets (1,306,178 cells, -24.1 ps with ideal
-clocks, which the gate-level tests do not need). Started from unknown values, the netlist left reset with every AXI
-valid and ready signal of the slave and master ports, PREADY, PSLVERR and the
-interrupt known in all 130 cycles checked from two cycles into reset
-(`tb_gate_reset`, 3 checks passed). The top-level `random` test with 40
-bursts per port then passed on the netlist, with 1,327 reads checked against
-the reference model and no error (8 checks passed).
+run on the same RTL, synthesized the whole block at 16 sets (1,312,272 cells,
+-23.3 ps with ideal clocks, which the gate-level tests do not need). Started
+from unknown values, the netlist left reset with every AXI valid and ready
+signal of the slave and master ports, PREADY, PSLVERR and the interrupt known
+in all 130 cycles checked from two cycles into reset (`tb_gate_reset`, 3
+checks passed). The top-level `random` test with 40 bursts per port then
+passed on the netlist, with 1,590 reads checked against the reference model
+and no error (8 checks passed).
 
 ## Verification results
 
@@ -244,16 +244,11 @@ below are open.
 
 Targets missed or not fully shown:
 
-- The layout, the equivalence proofs and the gate-level steps of
-  `make pnr` have not been run on the present RTL of the slice and the port.
-  The figures of Layout results are those of the earlier RTL.
 - Synthesized alone with the link times of its constraints, the crossbar
   misses its 745 ps request link by 229.0 ps (layout estimate -64 ps), on
-  the queue bypass from the link register through a net of 124 loads, and
-  the port misses by 69.1 ps on three bits of its burst splitter fed from
-  the crossbar's ready. The slice's layout estimate misses by 40 ps on its
-  corrected-error flag output, which has 320 ps of its link. Each unit's
-  layout meets these paths.
+  the queue bypass from the link register through a net of 124 loads. The
+  slice's layout estimate misses by 31 ps on its corrected-error flag output,
+  which has 320 ps of its link. Each unit's layout meets these paths.
 - The layout was made unit by unit, because the whole block at 16 sets has
   1.31 million cells. The wires between units and a block-level clock tree
   are not timed. The units' ports are timed against the clock at each unit's
