@@ -455,16 +455,18 @@ command. A read that follows an invalidate of its line in line order fetches
 the line from DRAM, which holds every write-back the cache started before the
 read. A write that follows a clean of its line makes the line dirty again.
 A command makes a set's dirty lines clean or invalid first and reads their
-data out of the data array for the write-back afterwards. In between, a
-request that finds such a line valid is served by the cache as usual, and a
-miss to such a line is refused in the slice and retried once its data is in
-the eviction buffer, so it never reads DRAM ahead of the write-back.
+data out of the data array for the write-back afterwards. In between, a read
+that finds such a line valid is served by the cache as usual. Every other
+request to the line (a write, a read that misses, or a prefill of the line)
+is refused in the slice and retried once the line's data is in the eviction
+buffer. A miss therefore never reads DRAM ahead of the write-back, and the
+write-back carries the line's data as the command found it.
 
 A command takes at most one tag-pipeline slot in four of its slice while port
 requests are waiting there, and any slot that nothing else wants. This share
 holds the command's walk slots and the slots it takes to read a dirty line out
-of the data array when no free cycle of the line's bank comes, which it waits
-for a few cycles first. When a
+of the data array when the line has waited 4 cycles for a free cycle of its
+bank. When a
 command and refused port misses both wait for an eviction buffer entry,
 the entries that free go to them in turn. A flush of one partition with
 every slice idle and 1,024 sets therefore walks in about 1,030 cycles, plus

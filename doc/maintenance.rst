@@ -30,8 +30,8 @@ engine drops from the queued reclaim each way that its partition has in the
 active mask on ``ctrl_maint_masks``, and then adds the ways of a reclaim that
 arrives in that cycle. The ways of a new reclaim are not masked in their own
 cycle, because the commit changes the active masks only at the end of it. A
-queued reclaim whose ways have all dropped out is no longer queued. The walk
-that runs is never changed by the masks.
+queued reclaim whose ways have all dropped out leaves the queue. The masks
+never change the walk that runs.
 
 When no walk runs and every slice has finished its clear after reset, the
 engine starts the queued reclaim if any of its ways is left, and otherwise the
@@ -93,7 +93,7 @@ queue of ``QueueDepth`` entries (8).
 The head of the queue is offered as a later visit (``again`` set, ``ways`` the
 dirty ways left) ahead of the next first visit. Up to three later visits can
 be in flight at once, counting the one in the offer and those at S1 and S2.
-A later visit whose result arrives in a cycle no longer counts in that cycle.
+A later visit whose result arrives in a cycle does not count in that cycle.
 Each later visit in flight can still take a free entry at its S2, so another
 one is loaded into the offer only in a cycle in which ``evict_walk_free_count``
 is greater than the number of later visits in flight and that number is below
@@ -116,15 +116,16 @@ While the last result found dirty lines of the scope (``found``), the walker
 loads a first visit only when the read-out lane is empty and at least four
 entries more than the later visits in flight are free, or once it has waited
 15 cycles for that. The slot then finds entries and the lane for most of the
-set's dirty lines, and a flush under port traffic spends fewer slots. A result without dirty lines ends this pacing, so
-clean sets go at full rate, and the wait is bounded because the next set may
-have nothing to write back.
+set's dirty lines, so a flush under port traffic spends about one slot per
+set. A result without dirty lines ends this pacing, so clean sets go at full
+rate. The wait is bounded because the next set may have nothing to write
+back.
 
 The walk ends when every set has had its first visit, every result is in, the
 queue is empty and the read-out lane of the tag pipeline holds no set
-(``tag_walk_busy`` low). Each read-out allocates its entry before the lane lets
-its set go, so the entries of a walk's read-outs are live by then. In the next
-cycle the walker takes a snapshot of
+(``tag_walk_busy`` low). The lane lets its set go only after the last
+read-out has allocated its entry, so the entries of a walk's read-outs are
+live by then. In the next cycle the walker takes a snapshot of
 ``evict_walk_live``, leaving out an entry that retires in that cycle, and then
 clears each entry of the snapshot as it retires on
 ``evict_walk_retire_valid``. Whatever created them, these entries hold the
@@ -256,10 +257,10 @@ waits for the lane to empty after the set before (``top_maint_hit_share``).
 Other partitions keep 0.828 to 0.850 of their hit rate meanwhile. Port
 requests to the set in the lane go on. A request to a line still waiting for
 its read-out, other than a read that hits it, is refused and retried once the
-line is in the eviction buffer. A line that waits long for a free bank is
-read in an empty slot that the lane takes from the walker's one slot in four,
-so :doc:`interface` (Progress under load) bounds a port request's wait during
-a command as at other times.
+line is in the eviction buffer. A line that has waited 4 cycles for a free
+cycle of its bank is read in an empty slot that the lane takes from the
+walker's one slot in four, so :doc:`interface` (Progress under load) bounds a
+port request's wait during a command as at other times.
 
 Verification
 ------------
@@ -271,8 +272,9 @@ its set, first visits in set order, later visits only for the ways left, at
 most three later visits in flight, each loaded only while more entries are
 free than later visits are in flight, one visit per set at a time, no queue
 overflow, the start only when idle, the command held during the walk, and a
-done pulse only after every entry live once the last result is in and the
-read-out lane is empty has retired, judged by the checker's own snapshot. For the engine, they keep their own queued
+done pulse only after the retirement of every entry that was live when the
+last result was in and the read-out lane was empty, judged by the checker's
+own snapshot. For the engine, they keep their own queued
 reclaim, masked by the active masks in every cycle, and check the start only
 when idle and after the clear, the ways of each reclaim walk against it, no
 way of a partition's active mask in a reclaim walk, a queued reclaim ahead of
@@ -289,15 +291,15 @@ only after all four walkers and of the kind started.
      - Walks against a model of the tag pipeline that takes offers with
        random stalls and answers three cycles after each take from its own
        cache image, and of an eviction buffer with random retirement
-       latencies, other slots that allocate entries, evict dirty lines and
-       dirty further lines. It checks that every set is visited once, that
+       latencies, and of other slots that allocate entries, evict dirty lines
+       and make other lines dirty. It checks that every set is visited once, that
        later visits go on until no dirty way of a set is left, that each is
        loaded with a free entry, the held offer, and that done comes only
        after every entry live at the last result retired and soon after.
        It checks the limit and the load rule of later visits and one visit
        per set in flight, measures the idle walk time, and resets in
        mid-walk. Its pipeline model writes back one line per slot and reports
-       no read-outs With ``+test=rate`` it runs flushes of 16 and of 8 dirty
+       no read-outs. With ``+test=rate`` it runs flushes of 16 and of 8 dirty
        lines in every set with every slot taken and a 60-cycle hold, prints
        the write-back rate and checks that it reaches 0.9 of what the
        eviction buffer model can retire (at 256 sets or more and a queue of

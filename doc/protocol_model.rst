@@ -28,7 +28,7 @@ Each model holds one constant per rule of the plan or fix of the design review
 of them the script also builds a copy with that constant set to ``false`` and
 requires the verifier to report the expected violation, and it prints the trace
 of rules that leads there. A run therefore fails if the full model finds an error
-or if a copy without a fix no longer finds its counterexample.
+or if a copy without a fix does not find its counterexample.
 
 A run can also set other constants of a model. The walk model is run three
 times in this way, once for the clean of a partition, once for its invalidate
@@ -151,6 +151,8 @@ is the line of a pending way. At S2 a marked slot that does not hit is
 rejected as a line hazard, a replay included, and sleeps until a wake-up. A
 wake-up after the slot issued counts, for a replay as for a queue. A slot that
 hits a pending way is served as usual, and a write makes the way dirty again.
+The RTL also refuses a write or a prefill that hits a pending way, so the
+model lets through writes that the RTL retries after the read-out.
 
 The rules of the walk and the lane each have a constant in ``lnd_walk.m``,
 and ``make model`` runs a copy with each of them set to ``false``.
@@ -314,18 +316,16 @@ runs it, on an 8-core machine shared with other jobs at a load average of 6 to
 15. Every run used two verifier threads (``MODEL_THREADS=2``), and some ran
 next to other model runs, so the times are upper bounds. The walk runs used
 two verifier threads, the full models one after another and the copies
-beside them, at a load average of 7 to 12. Before the reductions
-of Stored states the message and pipeline models had 1,112,175 and 5,402,803
-states, and took 155 s with two threads and 348 s with one thread on the same
-machine at a load average of 3 to 7. If a run takes longer than five minutes
+beside them, at a load average of 7 to 12. If a run takes longer than five minutes
 on your machine, set ``TOTAL_REQS`` to 3 in the message and pipeline models,
 which cuts each state space more than tenfold, and give the walk model fewer
 commands per run (``FIRST_CMD`` and ``LAST_CMD``).
 
-A copy of the pipeline model with an error placed where a port without a read
-target hits the line of a replaying MSHR reached that error in 80 s before the
-reductions, so the models explore the requests that the narrower replay rule
-(see Replay phase below) lets through. That copy was not run again.
+A copy of the pipeline model without the reductions of Stored states, with an
+error placed where a port without a read target hits the line of a replaying
+MSHR, reached that error in 80 s, so the models explore the requests that the
+narrower replay rule (see Replay phase below) lets through. No such copy has
+been run with the reductions.
 
 .. list-table::
    :header-rows: 1
@@ -615,7 +615,9 @@ Read-out lane
   bank rather than when the entry is live, lets a miss take the way or fetch
   the line from DRAM. A pending way is never a victim. A port request or
   replay whose line is the line of a pending way, and that does not hit, is
-  rejected at S2 and sleeps until a wake-up. An invalidate hands over an
+  rejected at S2 and sleeps until a wake-up. The RTL rejects a write or a
+  prefill that hits a pending way as well, so that the line is written back as
+  the walk slot left it. An invalidate hands over an
   installed reserved way like any other, so the MSHR of that way can still
   have reads to replay. Its replay then misses and is rejected instead of
   re-arming, and the install after the re-arm cannot meet a pending way
@@ -690,8 +692,9 @@ The walk model is cut down further. It leaves out the following.
 * The timing of the write-back data. The model takes it at S2, so the read of the
   way at S3 and its arrival in the eviction buffer are not modelled. A write
   that hits a pending way also writes its data at S2, so a read-out sees it
-  whole or not at all, which the design gets by reading the bank only in a
-  cycle with no S3 access or S6 write to it.
+  whole or not at all. The design refuses that write, and it reads the bank
+  only in a cycle with no S3 access or S6 write to it, so the read-out sees
+  the line whole.
 * The read-out lane's slot on the maintenance source and the conditions of a
   free cycle (the bank, the eviction buffer's line port and the report
   queue). A read-out can happen in any step, so the model does not bound the
@@ -905,30 +908,31 @@ partition has a mask of a single way, and the empty-mask partition has no ways.
        writes back Y and hands X to the read-out lane. Port 0's read of Y,
        issued in the walk slot's S2 cycle, misses and takes way 1 as its
        victim before the read-out, so the reservation drops X's data.
-     - No directed test yet. An invalidate of a partition with two dirty
-       lines in one set and a read miss of a third line of the partition,
-       issued 1 to 6 cycles behind the walk slot. DRAM must end with the data
-       of both lines, and the checker assertion that no victim is a pending
-       way must hold.
+     - Slice test ``walk_lane_window``. An invalidating clean of a
+       partition with two dirty lines in one set, and a miss of a third line
+       into the handed-over way sent 0 to 7 cycles after the handover. Each
+       line must reach DRAM once, and the checker assertion that no victim is
+       a pending way must hold.
    * - Pending line match (walk)
      - The same start. Port 0 writes part of X with an empty mask in the
        cycle after the walk slot's S2. The write goes around the cache into
        the eviction buffer ahead of X's read-out, whose entry would then
        carry the older data of the written group to DRAM after it.
-     - No directed test yet. The same set, with a partial write of the
-       handed-over line with an empty mask swept over the 10 cycles after
-       the walk slot's S2. DRAM must hold the write over the line, and the
-       held read of ``top_maint_install_gap`` with an invalidate, with a
-       second dirty line in a lower way, must return the written data.
+     - Slice test ``walk_lane_window``. The same set, with a partial write
+       of the handed-over line around the cache sent 0 to 7 cycles after the
+       handover. The line must reach DRAM twice, the write around the cache
+       after the read-out, and a later read must return the write over the
+       line.
    * - Lane loaded in the cycle after S2 (walk)
      - The same start. Port 0's read of X is issued in the walk slot's S2
        cycle and reaches S1 in the next. A lane that takes X's way one cycle
        later is not yet seen there, so the read misses, takes way 1 as its
        victim and drops X's data before the read-out.
-     - No directed test yet. The same set, with a read miss of the
-       handed-over line issued in the walk slot's S2 cycle. It must return
-       the latest data, and no AR for the line may go out before its
-       read-out.
+     - Slice test ``walk_lane_window``. The same set, with a read of the
+       handed-over line sent 0 to 7 cycles after the handover. The read must
+       return the latest data and the line must reach DRAM once. The test
+       does not check that the first of these reads reaches S1 exactly in
+       the cycle after the walk slot's S2.
    * - Pending until the entry is live (walk)
      - The same start, with port 0 reading X. The read-out of X reads the
        bank in the cycle the read is at S1. A lane that lets the way go at

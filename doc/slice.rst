@@ -13,7 +13,7 @@ units of the slice.
 files of their own: ``lnd_tag_pipe_issue`` chooses the slot at S0,
 ``lnd_tag_pipe_lookup`` does the S1 lookups with ``lnd_tag_pipe_victim``,
 ``lnd_tag_pipe_decide`` makes the S2 decision, ``lnd_tag_pipe_data`` runs S3 to
-S6, ``lnd_tag_pipe_flow`` keeps the queue holds and the response credits, and
+S6, and ``lnd_tag_pipe_flow`` keeps the queue holds and the response credits.
 ``lnd_tag_pipe_report`` registers the reports to the walker, the prefill queue
 and the counters, and ``lnd_tag_pipe_readout`` writes back the further dirty
 lines of walk slots.
@@ -311,7 +311,7 @@ queue in S0 and S1 are squashed, so the order of requests from one port is
 kept. After a reject on a line hazard the queue issues nothing until a
 wake-up: an MSHR installs or serves a target, an eviction entry retires, or
 the read-out lane allocates the entry of a line it read. A
-wake-up in the cycle of the reject or the one before it counts, so none is
+wake-up in the cycle of the reject (S2) or the one before it counts, so none is
 missed. Port requests reserve no MSHR or eviction entry at issue, which keeps
 hits flowing while the pools are empty. Instead, the first request rejected
 for want of an MSHR or an eviction entry becomes the holder, and other queues
@@ -323,7 +323,12 @@ while the others wait. A queue
 rejected for want of an MSHR or an eviction entry is held at S0 until that
 pool has an entry it may take, judged by the same free counts and holder
 claim as S2, so its retries do not spend slots that hits of other queues could
-use. A rejected replay waits for the next wake-up.
+use.
+
+A replay rejected on a line hazard (a partly written eviction entry of its
+line, or a line pending in the read-out lane) keeps its target, and its MSHR
+offers no replay until a wake-up. As for a queue, a wake-up in the replay's S2
+cycle or the one before it counts.
 
 Port promises
 -------------
@@ -396,7 +401,7 @@ reserved way whose fill is not installed is not valid, so it never matches.
 A walk slot may take every free eviction entry, less the one kept back for a
 port queue's claim. A walk slot that finds a dirty line and no eviction entry
 it may take claims the next entry that frees, ahead of the holder among the
-port queues, which then need one entry more than before. The claim ends when a
+port queues, which then need one more free entry. The claim ends when a
 walk slot takes an entry, or when a later visit finds nothing left to write
 back. A first visit of
 a set without matching dirty lines leaves the claim as it is, so the walk keeps
@@ -447,16 +452,34 @@ a pending way is marked. At S2 a marked slot is rejected as a line hazard
 unless it is a read that hits a valid way. Writes (hits, misses, writes around
 the cache and full-line stash writes), read misses, prefills and replays that
 would re-arm therefore wait, so the line is written back exactly as the walk
-slot left it. A rejected slot waits for a wake-up, and the allocation of a
-read-out's entry is one. A read hit is served as usual, which happens only
-when the command kept the line valid. A consume-once read hit invalidates the
-line, and the way stays pending, so it is still read out and is not chosen as
-a victim first. Because the read-out takes the bank only in a cycle without an
-S3 access or an S6 write, it sees the line whole. An install never writes a
-pending way. A first install's way is reserved and not valid, so no walk took
-it. An installed way whose MSHR still has reads to replay can be walked and
-handed over, but its MSHR installs again only after a re-arm, and the replay
-that would re-arm is rejected while the line is pending.
+slot left it. A read hit is served as usual, which happens only when the
+command kept the line valid. A consume-once read hit invalidates the line, and
+the way stays pending, so it is still read out and is not chosen as a victim
+first. Because the read-out takes the bank only in a cycle without an S3
+access or an S6 write, it sees the line whole.
+
+A rejected slot waits for a wake-up, and the allocation of a read-out's entry
+is one. A way is pending at S1 for the last time in the cycle of that
+allocation, which is also the cycle of the wake-up, and from the next cycle
+the S1 lookup finds the entry. A slot marked at S1 therefore reaches S2 no
+later than the cycle after the wake-up. A rejected port queue and a rejected
+replay both count a wake-up in their S2 cycle or the one before it (see Reject
+and retry), so none of them sleeps through the allocation.
+
+An install never writes a pending way. From the allocation or re-arm that
+starts its fill until its install, an MSHR's way is reserved and not valid,
+so no walk slot matches it. No miss reserves a pending way either, because S1
+leaves pending ways out of the victim choice. A way can therefore be pending
+and reserved only when its MSHR has installed the line and still has reads to
+replay, and a walk slot has then handed the line over. Only a replay that
+misses re-arms the MSHR for a second install. A replay that misses a pending
+line is rejected at S2 without a re-arm and waits for a wake-up, so the
+re-arm comes from a later lookup that finds the read-out's eviction entry,
+and the new fill copies the line from it (or reads DRAM once the entry has
+its B). The way stays invalid until that install, so no walk slot can hand
+it over again in between. The tag pipeline checker asserts that no install
+writes a pending way, and the walk protocol model checks the same rule in
+every state it reaches.
 
 The lane takes a new set only while it has no way to read out, no entry
 allocation and no slot offer outstanding. The walker paces its first visits
@@ -464,7 +487,8 @@ to find the lane empty (see the maintenance note), and a walk slot of the
 lane's set hands nothing over.
 
 When the chosen way has waited ``OutOfferWait`` cycles (4, in
-``lnd_slice_pkg``), the lane asks S0 for an empty slot. It raises its offer
+``lnd_slice_pkg``) and is not read out in that cycle, the lane asks S0 for an
+empty slot. It raises its offer
 on the walker's source, with its set, in a cycle in which that source has no
 offer waiting (none in the cycle before, or one granted then), and it holds
 the offer and its set until the offer is granted, so every offer the arbiter
@@ -486,10 +510,9 @@ cycle in which it is chosen. After ``OutOfferWait`` cycles the lane raises its
 offer at most 9 cycles later, once a walker offer then waiting has been
 granted, the source is granted within 9 cycles of each offer (see
 :doc:`formal`, Walk slot), and the granted slot reaches S3 three cycles after
-its grant. The hit share of other partitions during a flush
-(``top_maint_hit_share``, lowest of eight draws) hardly depends on the wait:
-0.826 at 3 cycles, 0.828 at 4 and 0.829 at 8. The short wait of 4 therefore
-keeps the read-out bound and the wait of a refused miss low.
+its grant. The wait is kept short so that this bound, and the wait of a
+request refused on a pending line, stay low. The hit share that other
+partitions keep during a flush is given in the maintenance note (Limits).
 
 Prefill slots
 -------------
@@ -599,7 +622,7 @@ keep the S0 to S2 paths short:
 - The set part of a walked line is compared with the bounds of a range command
   at S0, so that S1 compares only the tags of the ways.
 - The read-out lane decides from registers: the S3 access and whether it
-  moves a line, the S6 write, its own sets and stages and its report queue.
+  moves a line, the S6 write, its own set and stages and its report queue.
   Its slot offer and set come from registers and join the walker's before
   the set compares at S0. At S1 the lane compares the registered S1 set copy
   and the slot's tag with its own registers, so the pending ways reach the
