@@ -153,10 +153,11 @@ enters the write splitter, and waits there while all 32 are busy.
 The ROB and the trackers offer a free entry from a register, chosen a cycle
 ahead. In every cycle the lowest free entry is searched twice, once over all
 free entries and once without the entry on offer, and the allocation only
-selects which result is loaded. The index and its one-hot form are both
-held, so the allocation and its per-entry decode start from flops and the
-ready is a flop. An entry released in one cycle can be taken two cycles
-later, one cycle after it is free.
+selects which result is loaded. Each search has two levels: the lowest free
+entry within each group of eight, and the lowest group with a free entry.
+The index and its one-hot form are both held, so the allocation and its
+per-entry decode start from flops and the ready is a flop. An entry released
+in one cycle can be taken two cycles later, one cycle after it is free.
 
 Read reorder buffer
 -------------------
@@ -224,8 +225,9 @@ turn.
 Latency
 -------
 
-The port's share of the read hit latency was measured by the testbench with
-an idle port and an immediate responder:
+The testbench measures the port's share of the read hit latency with an idle
+port and an immediate responder, in its Latency step (``port_1`` to ``port_3``
+in ``make test``):
 
 .. list-table::
    :header-rows: 1
