@@ -474,9 +474,9 @@ and reserved only when its MSHR has installed the line and still has reads to
 replay, and a walk slot has then handed the line over. Only a replay that
 misses re-arms the MSHR for a second install. A replay that misses a pending
 line is rejected at S2 without a re-arm and waits for a wake-up, so the
-re-arm comes from a later lookup that finds the read-out's eviction entry,
-and the new fill copies the line from it (or reads DRAM once the entry has
-its B). The way stays invalid until that install, so no walk slot can hand
+re-arm comes from a later lookup, made once the read-out's entry is
+allocated. The new fill copies the line from that entry, or reads DRAM once
+the entry has its B. The way stays invalid until that install, so no walk slot can hand
 it over again in between. The tag pipeline checker asserts that no install
 writes a pending way, and the walk protocol model checks the same rule in
 every state it reaches.
