@@ -251,10 +251,10 @@ buffer can retire. A walker that kept one later visit in flight would reach
 Under port traffic the walker has one tag-pipeline slot in four, and a slot
 writes back several lines, so the read-out lane and the eviction buffer set
 the rate. With four dirty ways in every set, hits on all four ports and a
-30-cycle write response, a flush of 1,024 sets per slice takes 10,086 to
-10,263 cycles on eight draws, about ten cycles a set, because each first visit
+30-cycle write response, a flush of 1,024 sets per slice takes 10,041 to
+10,176 cycles on eight draws, about ten cycles a set, because each first visit
 waits for the lane to empty after the set before (``top_maint_hit_share``).
-Other partitions keep 0.828 to 0.850 of their hit rate meanwhile. Port
+Other partitions keep 0.829 to 0.848 of their hit rate meanwhile. Port
 requests to the set in the lane go on. A request to a line still waiting for
 its read-out, other than a read that hits it, is refused and retried once the
 line is in the eviction buffer. A line that has waited 4 cycles for a free
