@@ -301,7 +301,7 @@ requirements. These findings held.
      - A walk slot makes every dirty line it can have an eviction entry for
        clean or invalid in its one state write. The lowest is read at S3 and
        the others by a read-out lane of the data array in cycles their bank
-       is free, while S0 holds the set. While sets are dirty the walker waits
+       is free (row 34 gives how the lane meets port requests). While sets are dirty the walker waits
        for a few free entries and an empty lane before a first visit, so it
        spends about one slot per set.
      - Top tests ``top_maint_hit_share`` (eight draws), ``top_maint_perf``

@@ -134,7 +134,7 @@ the port of the offered MSHR acknowledgement, which holds that one back. The
 S0 holds of a port's reads while a replay waits for its credit, and of its
 writes while an MSHR acknowledgement waits, are not restated. They only remove
 port slots, which the harness issues freely. Without walk slots the read-out
-lane holds no set, so its holds are left out as well. The state RAM with its
+lane is never given a way, so it is left out as well. The state RAM with its
 registered forward is modelled as one register per set, read in the S1 cycle.
 Because the harness restates the S1 and S2 lines of ``lnd_tag_pipe``, a fault
 in those lines of the RTL is not seen by the proof.

@@ -152,7 +152,7 @@ make target named in its row.
 | Flush of one partition with every slice idle, 1024 sets, no dirty lines, command to done | at most 1,200 cycles | 1,034 cycles (`top_maint_perf`) | `make test` |
 | Flush of a partition of four dirty ways (16,384 write-backs), 1024 sets | at most 1,200 cycles plus the write-back drain | 19,129 cycles (`top_maint_perf`) | `make test` |
 | Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 0.906 (`top_maint_perf`) | `make test` |
-| The same with 2,048 hit lines, 48 reads outstanding per port, memory latency 60 cycles and B 30 cycles after the data, eight draws of the hit lines | at least 0.75 on every draw | 0.8278 to 0.8503, mean 0.8413, flushes of 10,086 to 10,263 cycles (`top_maint_hit_share`) | `make test` |
+| The same with 2,048 hit lines, 48 reads outstanding per port, memory latency 60 cycles and B 30 cycles after the data, eight draws of the hit lines | at least 0.75 on every draw | 0.8286 to 0.8478, mean 0.8414, flushes of 10,041 to 10,176 cycles (`top_maint_hit_share`) | `make test` |
 | Worst read of port 3, AR handshake to first R beat, to a set whose 15 dirty lines a flush reads out while ports 0 to 2 keep its data bank busy | at most 58 cycles (the 14-cycle hit plus the 44-cycle issue bound) | 14 cycles at 16 sets, 15 at 1024 sets (`top_readout_bound`, `top_readout_bound_1024`) | `make test` |
 | Write-back rate of a flush, 16 dirty lines per set, every slot taken, 60-cycle entry hold | reported | 0.492 lines per cycle per slice, against 0.516 that the eviction buffer retires (`maint_walk_rate`) | `make test` |
 | Prefill lines per cycle, memory latency 60 to 200 cycles | reported | 0.205 (0.415 at 60 cycles, 0.147 at 200) (`top_prefill_rate`) | `make test` |
@@ -278,11 +278,10 @@ Weaknesses found and left open:
   the old lane proof rewritten for the present lane held every property in a
   bounded run to depth 16 but was never run to a proof.
 - Under hits a flush is paced by the read-out lane, which takes one set at a
-  time: the flush of `top_maint_hit_share` takes about 10,100 to 10,300
+  time: the flush of `top_maint_hit_share` takes about 10,000 to 10,200
   cycles.
 - A request refused because its line waits in the read-out lane retries at
-  every wake-up of its queue, and each retry takes a slot, where the old hold
-  of the set took none.
+  every wake-up of its queue, and each retry takes a slot.
 - The walker's unit testbench models a pipeline that writes back one line
   per slot, so the lane's path is tested only in the slice and top-level
   tests and the walk model. The eviction buffer proof does not cover
