@@ -437,8 +437,10 @@ write-back that was in that slice's eviction buffer at the end of its walk
 has received its B response, whatever started the write-back. Then
 ``STATUS.MAINT_BUSY`` clears, and ``IRQ_STATUS.MAINT_DONE`` is set in the next
 cycle. At that point DRAM holds, for every line of the scope that was dirty when the
-command was accepted, the data the line had then or newer data. The line can
-be dirty again at done if a write reached it after the walk passed its set,
+command was accepted, the data the line had then or newer data. A line that
+a consume-once read drops before the command's walk reaches it is the
+exception, because that read drops it without write-back (Consume-once
+reads). The line can be dirty again at done if a write reached it after the walk passed its set,
 and a line invalidated by the command reads from DRAM. The walk of a slice
 ends in the cycle its walker learns that its last set has no dirty line of
 the scope left, and a write-back whose B arrives in that cycle counts as
