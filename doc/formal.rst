@@ -71,6 +71,18 @@ on the copy and passes only if that proof reports FAIL. It is not part of CI.
      - k-induction, depth 20
      - ``smtbmc yices``
      - 34 s
+   * - ``lane/lane.sby``
+     - ``lnd_tag_pipe_readout``
+     - 16 sets
+     - k-induction, depth 20
+     - ``smtbmc yices``
+     - 21 s
+   * - ``lane/lane_cover.sby``
+     - ``lnd_tag_pipe_readout``
+     - 16 sets
+     - Cover, depth 32
+     - ``smtbmc yices``
+     - 5 s
 
 The times are those of one ``make formal`` run with ``FORMAL_JOBS=4``, which
 took 64 s in all on a machine heavily loaded by other work. An earlier run
@@ -81,7 +93,10 @@ faults f04 and f08 failed their proof in 5 s and 6 s. The times of
 ``slot/port.sby`` and ``slot/contended.sby`` are from a later ``make formal``
 run with ``FORMAL_JOBS=1`` on the arbiter with urgent ports, which passed
 every proof in 752 s on a shared machine. ``make formal-faults`` then
-caught all nine faults with one job, f09 in 8 s.
+caught all nine faults with one job, f09 in 8 s. The times of the read-out
+lane's proofs are from a ``make formal`` run with ``FORMAL_JOBS=2``, which
+passed all 14 proofs in 254 s. ``make formal-faults`` with ``FORMAL_JOBS=2``
+then caught all ten faults in 26 s, f10 in 6 s.
 
 Epoch commit
 ------------
@@ -215,11 +230,11 @@ queue, not by the arbiter. The walker may offer a slot in any set.
 
 The harness keeps the walker's offer and the followed request offered, each
 with its set, until they are granted. In the slice the walker and the read-out
-lane share that source, and the lane raises its offer only while the source has
-no offer waiting and holds it with its set until the grant, so the source keeps
-that assumption. Runs of copies of these harnesses in which the walker's set
-may change every cycle while offered still proved the port bounds of 13 and
-44 cycles, but not the walk bound of 9.
+lane share that source, and the lane raises its offer only while the source
+has no offer waiting and holds it with its set until the grant, so the source
+keeps that assumption (proved in Read-out lane below). Runs of copies of these
+harnesses in which the walker's set may change every cycle while offered still
+proved the port bounds of 13 and 44 cycles, but not the walk bound of 9.
 
 The arbiter makes a port queue urgent once it has waited 4 cycles with credit,
 one queue at a time and in turn, as the slice notes describe. Two proofs bound
@@ -271,13 +286,86 @@ never hold the bank beyond their own S3 cycle.
 Read-out lane
 -------------
 
-The read-out lane has no proof of its own. Its bounds and rules are checked by
-the concurrent assertions below in every simulation only: a chosen way is
-read within K + 20 cycles of its choice (24 with K of 4), the lane's offer
-keeps its set until its grant and is raised over no waiting offer, the granted
-slot is empty and its S3 cycle meets every read-out condition, and a line that
-was handed over is pending at S1 until its eviction entry is found by the S1
-lookup.
+The harness ``dv/formal/lane/lnd_lane_formal.sv`` holds the read-out lane
+``lnd_tag_pipe_readout`` of a slice with 16 sets and builds what the lane reads
+from the tag pipeline: the maintenance source and its grant at S0, the walk
+slots that hand ways over at S2, the lookups at S1 and the pipeline's use of
+the data array and the eviction buffer port. It keeps its own reference of the
+handed-over ways, both those not yet read out and those whose eviction entry is
+not yet live, and follows the tag and line of one way, which may be any way.
+The harness assumes the following, and each assumption holds in the slice:
+
+- The walker holds its offer and set until it is taken, which is a grant of
+  the source while the lane has no offer up. A grant comes only while the
+  source offers, and the source is granted within 9 cycles of each offer. This
+  is the bound that ``slot/walk.sby`` proves for an offer held with its set
+  until its grant, and this proof shows that the source keeps every offer that
+  way while the lane's offer hides the walker's.
+- A walk slot hands ways over at its S2, two cycles after its take, only while
+  the lane shows room, with at least one way and a set of the slice. Walk
+  slots are never squashed or rejected.
+- An S3 access or an eviction at S3 belongs to a slot in S3, and S5 reports a
+  data error only for a slot that was in S3 two cycles before. The sets, the
+  tags, the S1 lookups, the S6 writes, the data error flags and the eviction
+  entry index are otherwise free.
+- In the S3 cycle of a granted lane slot, no slot is in S3 and no S6 write
+  uses the bank of the lane's set. Nothing enters S1 for a lane slot, and the
+  arbiter's partial-write hold keeps the lane's offer from its grant while a
+  partial write to its bank is in S3, which is the slot that writes at S6 three
+  cycles later. The tag pipeline checker asserts both in every simulation.
+
+The data array answers with error flags and no data, so the line data is not
+checked. The proof shows that:
+
+- a chosen way is read out within 24 cycles (``OutOfferWait`` + 20) of the
+  cycle in which it is chosen, and the chosen way is the lowest way not yet
+  read, chosen in the cycle after the hand-over or after the last read-out,
+- the offer rises only after a cycle in which the maintenance source had no
+  offer waiting, only for a chosen way that has waited ``OutOfferWait`` cycles
+  and is not read out in that cycle, and never while a granted lane slot is on
+  its way to S3,
+- the offer is held with its set until its grant, every offer of the
+  maintenance source keeps its set until its grant, and a lane slot keeps its
+  set up to its S3 cycle,
+- in the S3 cycle of a granted lane slot, the chosen way is read out whenever
+  a way is chosen, even with the report queue full,
+- a read-out takes the lowest way that was handed over and not yet read, in a
+  cycle in which neither the S3 access nor the S6 write uses its bank and the
+  slot in S3 puts no line into the eviction buffer, so no way is read twice,
+- the read-out allocates its entry in the next cycle with the line of the way
+  it read, and its line goes into that entry three cycles after the read,
+- no error report is pushed into a full report queue without a pop in the same
+  cycle,
+- at S1, the pending ways of a slot in the lane's set are exactly the
+  handed-over ways whose entry is not yet live (it is live from the cycle after
+  its allocation), a slot with the tag of the followed pending way is marked,
+  busy is high exactly while such a way is left, and room exactly while none is
+  left and no offer is up.
+
+Helper invariants, proved with the properties, tie the lane's registers to the
+reference: the ways left, the chosen way and its line, the allocation stages,
+at most one granted lane slot on its way, and the lane's wait count against
+the harness's. They also bound the chosen way's wait by the source's wait in
+each phase (before the offer, while the offer waits, while the granted slot
+goes to S3), and the queued reports and read-outs in flight by 4. The limit is
+5 in the S4 and S5 cycles of a lane slot, because the slot may read out while
+they are at 4 and its empty S5 cycle passes one report on.
+
+The bound is exact. ``lane/lane_cover.sby`` reaches a read-out of a way that
+waited 24 cycles, at step 30. The way waits 4 cycles, a walker offer raised in
+that cycle waits 8 cycles before its grant, the lane's offer then waits 8
+cycles, and its slot reaches S3 three cycles after the grant. A bounded run of
+a copy of the harness with a bound of 23 cycles (``WayBound`` 24), which is
+not part of ``make formal``, fails at step 30. The cover task also reaches a
+lane slot's read-out with the report queue full, a lane slot that reads the
+next way after a way was read out in a free cycle before the grant, and the
+allocation of the followed way read in a lane slot while S1 marks a slot of
+its line.
+
+``lane/lane.sby`` runs k-induction with ``smtbmc yices`` to depth 20. The
+induction closes at depth 5. The depth lets the base case reach the
+counterexample of fault f10 (step 11) and that of a copy, run by hand, in
+which a lane slot does not read out with the report queue full (step 15).
 
 Checker assertions
 ------------------
@@ -308,7 +396,7 @@ Checker assertions
        fewer than 13 cycles if no other candidate is in its bank and fewer
        than 44 cycles otherwise. While a port is urgent, no other port is
        granted a request to its set or a partial write to its bank
-   * - Read-out lane (no proof)
+   * - Read-out lane
      - ``lnd_tag_pipe_chk``: a chosen way read within K + 20 cycles, the
        offer raised over no waiting offer and held with its set until its
        grant, the granted slot empty with a free bank and line port at its
@@ -365,6 +453,11 @@ Planted faults
      - Port slot under contention
      - ``lnd_tag_pipe_arb``: other ports' partial writes are held off the
        urgent port's set only, not its bank
+     - FAIL, caught
+   * - f10
+     - Read-out lane
+     - ``lnd_tag_pipe_readout``: the lane raises its offer while a walker
+       offer waits
      - FAIL, caught
 
 The checker assertions were run against five of the faults, each on a copy,

@@ -486,7 +486,8 @@ cycle in which it is chosen. After ``OutOfferWait`` cycles the lane raises its
 offer at most 9 cycles later, once a walker offer then waiting has been
 granted, the source is granted within 9 cycles of each offer (see
 :doc:`formal`, Walk slot), and the granted slot reaches S3 three cycles after
-its grant. The hit share of other partitions during a flush
+its grant. :doc:`formal` (Read-out lane) proves this bound and shows that it
+is exact. The hit share of other partitions during a flush
 (``top_maint_hit_share``, lowest of eight draws) hardly depends on the wait:
 0.826 at 3 cycles, 0.828 at 4 and 0.829 at 8. The short wait of 4 therefore
 keeps the read-out bound and the wait of a refused miss low.

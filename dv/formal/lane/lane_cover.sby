@@ -1,0 +1,17 @@
+[options]
+mode cover
+depth 32
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DCOVER --top lnd_lane_formal lnd_pkg.sv lnd_slice_pkg.sv lnd_fifo.sv lnd_tag_pipe_readout.sv lnd_lane_formal.sv
+prep -top lnd_lane_formal
+
+[files]
+../../../rtl/common/lnd_pkg.sv
+../../../rtl/slice/lnd_slice_pkg.sv
+../../../rtl/common/lnd_fifo.sv
+../../../rtl/slice/lnd_tag_pipe_readout.sv
+lnd_lane_formal.sv
