@@ -510,7 +510,8 @@ cycle in which it is chosen. After ``OutOfferWait`` cycles the lane raises its
 offer at most 9 cycles later, once a walker offer then waiting has been
 granted, the source is granted within 9 cycles of each offer (see
 :doc:`formal`, Walk slot), and the granted slot reaches S3 three cycles after
-its grant. The wait is kept short so that this bound, and the wait of a
+its grant. :doc:`formal` (Read-out lane) proves this bound and shows that it
+is exact. The wait is kept short so that this bound, and the wait of a
 request refused on a pending line, stay low. The hit share that other
 partitions keep during a flush is given in the maintenance note (Limits).
 
