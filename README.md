@@ -209,7 +209,7 @@ not in the line figure.
 `make formal` proved the properties below (`doc/formal.rst`), with the
 times of the final `.ci/run`, four proofs at a time. Each proof failed on its
 planted fault in `make formal-faults` or in the MSHR and eviction fault
-tables. The read-out lane has no proof (see known issues).
+tables.
 
 | Proof | Kind | Time |
 |---|---|---|
@@ -220,6 +220,7 @@ tables. The read-out lane has no proof (see known issues).
 | Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 10 s |
 | Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 2 s and 80 s |
 | Port request issued within 44 cycles while other ports send to its set and bank, other ports' partial writes held off its bank | k-induction, depth 20 | 11 s |
+| Read-out lane: a chosen way read out within 24 cycles (exact), the slot offer raised over no waiting offer and held with its set until its grant, the granted slot reads out even with a full report queue, pending ways at S1 exactly those whose entry is not yet live | k-induction, depth 20, and a cover run | 21 s and 5 s |
 
 In the final `.ci/run`, `make mutants` killed 35 of the cache's 37 rows, and
 m18 and m35 survive and are proved equivalent (`dv/mutants/README.rst`).
@@ -272,11 +273,13 @@ Weaknesses found and left open:
   the same request until it is granted unless it had a grant in the last
   three cycles, which rests on the input queue's rewind timing and is not
   proved (`doc/formal.rst`).
-- The read-out lane has no formal proof. Its bounds (a chosen way read
-  within 24 cycles, the slot offer held with its set until its grant) and the
-  pending-line rules are checked by assertions in simulation only. A copy of
-  the old lane proof rewritten for the present lane held every property in a
-  bounded run to depth 16 but was never run to a proof.
+- The read-out lane proof assumes that a granted lane slot's S3 cycle finds
+  no slot in S3 and no S6 write in the lane's bank, and that the walker holds
+  its offer until it is taken. The tag pipeline checker asserts both in
+  simulation only. The proof's data array returns no data, so line contents
+  are not checked there, and the checker's own rule for the granted slot
+  excuses a slot after a read-out in the 3 cycles before it, which is weaker
+  than what the proof shows.
 - Under hits a flush is paced by the read-out lane, which takes one set at a
   time: the flush of `top_maint_hit_share` takes about 10,000 to 10,200
   cycles.
