@@ -138,6 +138,94 @@ bind lnd_llc lnd_llc_cov u_lnd_llc_cov (
       g_slice[1].u_slice.u_tag_pipe.u_decide.data_op_s2,
       g_slice[0].u_slice.u_tag_pipe.u_decide.data_op_s2
     }),
+    .lane_pending_s1({
+      g_slice[3].u_slice.u_tag_pipe.u_decide.pending_s1,
+      g_slice[2].u_slice.u_tag_pipe.u_decide.pending_s1,
+      g_slice[1].u_slice.u_tag_pipe.u_decide.pending_s1,
+      g_slice[0].u_slice.u_tag_pipe.u_decide.pending_s1
+    }),
+    .lane_victim_skip_s1({
+      g_slice[3].u_slice.u_tag_pipe.allocating_s1 && g_slice[3].u_slice.u_tag_pipe.victim_found_s1 &&
+          (|(g_slice[3].u_slice.u_tag_pipe.u_lookup.pipe_lookup_mask_s1 & g_slice[3].u_slice.u_tag_pipe.u_lookup.pipe_lookup_skip_s1)),
+      g_slice[2].u_slice.u_tag_pipe.allocating_s1 && g_slice[2].u_slice.u_tag_pipe.victim_found_s1 &&
+          (|(g_slice[2].u_slice.u_tag_pipe.u_lookup.pipe_lookup_mask_s1 & g_slice[2].u_slice.u_tag_pipe.u_lookup.pipe_lookup_skip_s1)),
+      g_slice[1].u_slice.u_tag_pipe.allocating_s1 && g_slice[1].u_slice.u_tag_pipe.victim_found_s1 &&
+          (|(g_slice[1].u_slice.u_tag_pipe.u_lookup.pipe_lookup_mask_s1 & g_slice[1].u_slice.u_tag_pipe.u_lookup.pipe_lookup_skip_s1)),
+      g_slice[0].u_slice.u_tag_pipe.allocating_s1 && g_slice[0].u_slice.u_tag_pipe.victim_found_s1 &&
+          (|(g_slice[0].u_slice.u_tag_pipe.u_lookup.pipe_lookup_mask_s1 & g_slice[0].u_slice.u_tag_pipe.u_lookup.pipe_lookup_skip_s1))
+    }),
+    .lane_wait_s2({
+      g_slice[3].u_slice.u_tag_pipe.u_decide.case_s2_q.line_wait,
+      g_slice[2].u_slice.u_tag_pipe.u_decide.case_s2_q.line_wait,
+      g_slice[1].u_slice.u_tag_pipe.u_decide.case_s2_q.line_wait,
+      g_slice[0].u_slice.u_tag_pipe.u_decide.case_s2_q.line_wait
+    }),
+    .replay_s2({
+      g_slice[3].u_slice.u_tag_pipe.is_replay_s2,
+      g_slice[2].u_slice.u_tag_pipe.is_replay_s2,
+      g_slice[1].u_slice.u_tag_pipe.is_replay_s2,
+      g_slice[0].u_slice.u_tag_pipe.is_replay_s2
+    }),
+    .prefill_s2({
+      g_slice[3].u_slice.u_tag_pipe.is_prefill_s2,
+      g_slice[2].u_slice.u_tag_pipe.is_prefill_s2,
+      g_slice[1].u_slice.u_tag_pipe.is_prefill_s2,
+      g_slice[0].u_slice.u_tag_pipe.is_prefill_s2
+    }),
+    .hit_s2({
+      g_slice[3].u_slice.u_tag_pipe.hit_s2_q,
+      g_slice[2].u_slice.u_tag_pipe.hit_s2_q,
+      g_slice[1].u_slice.u_tag_pipe.hit_s2_q,
+      g_slice[0].u_slice.u_tag_pipe.hit_s2_q
+    }),
+    .readout_launch({
+      g_slice[3].u_slice.u_tag_pipe.u_readout.launch,
+      g_slice[2].u_slice.u_tag_pipe.u_readout.launch,
+      g_slice[1].u_slice.u_tag_pipe.u_readout.launch,
+      g_slice[0].u_slice.u_tag_pipe.u_readout.launch
+    }),
+    .readout_granted({
+      g_slice[3].u_slice.u_tag_pipe.u_readout.bubble_q[2],
+      g_slice[2].u_slice.u_tag_pipe.u_readout.bubble_q[2],
+      g_slice[1].u_slice.u_tag_pipe.u_readout.bubble_q[2],
+      g_slice[0].u_slice.u_tag_pipe.u_readout.bubble_q[2]
+    }),
+    .readout_report_room({
+      g_slice[3].u_slice.u_tag_pipe.u_readout.report_room,
+      g_slice[2].u_slice.u_tag_pipe.u_readout.report_room,
+      g_slice[1].u_slice.u_tag_pipe.u_readout.report_room,
+      g_slice[0].u_slice.u_tag_pipe.u_readout.report_room
+    }),
+    .readout_report_full({
+      g_slice[3].u_slice.u_tag_pipe.u_readout.report_full,
+      g_slice[2].u_slice.u_tag_pipe.u_readout.report_full,
+      g_slice[1].u_slice.u_tag_pipe.u_readout.report_full,
+      g_slice[0].u_slice.u_tag_pipe.u_readout.report_full
+    }),
+    .wake_s2({
+      g_slice[3].u_slice.u_tag_pipe.u_flow.wake_s2,
+      g_slice[2].u_slice.u_tag_pipe.u_flow.wake_s2,
+      g_slice[1].u_slice.u_tag_pipe.u_flow.wake_s2,
+      g_slice[0].u_slice.u_tag_pipe.u_flow.wake_s2
+    }),
+    .readout_wake({
+      g_slice[3].u_slice.u_tag_pipe.u_flow.pipe_flow_out_alloc,
+      g_slice[2].u_slice.u_tag_pipe.u_flow.pipe_flow_out_alloc,
+      g_slice[1].u_slice.u_tag_pipe.u_flow.pipe_flow_out_alloc,
+      g_slice[0].u_slice.u_tag_pipe.u_flow.pipe_flow_out_alloc
+    }),
+    .port_blocked({
+      g_slice[3].u_slice.u_tag_pipe.u_flow.blocked_q,
+      g_slice[2].u_slice.u_tag_pipe.u_flow.blocked_q,
+      g_slice[1].u_slice.u_tag_pipe.u_flow.blocked_q,
+      g_slice[0].u_slice.u_tag_pipe.u_flow.blocked_q
+    }),
+    .port_rewind({
+      g_slice[3].u_slice.u_tag_pipe.slice_xbar_req_rewind,
+      g_slice[2].u_slice.u_tag_pipe.slice_xbar_req_rewind,
+      g_slice[1].u_slice.u_tag_pipe.slice_xbar_req_rewind,
+      g_slice[0].u_slice.u_tag_pipe.slice_xbar_req_rewind
+    }),
     .ecc_err_valid(slice_ctrl_ecc_err_valid),
     .ecc_err(slice_ctrl_ecc_err),
     .m_axi_rvalid(m_axi_rvalid),

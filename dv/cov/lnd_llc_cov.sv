@@ -48,6 +48,22 @@ module lnd_llc_cov
     input logic      [NumSlices-1:0]               responds_s2,
     input data_op_t  [NumSlices-1:0]               data_op_s2,
 
+    // read-out lane: marks at S1, refusals at S2, read-outs and wake-ups
+    input logic [NumSlices-1:0]               lane_pending_s1,
+    input logic [NumSlices-1:0]               lane_victim_skip_s1,
+    input logic [NumSlices-1:0]               lane_wait_s2,
+    input logic [NumSlices-1:0]               replay_s2,
+    input logic [NumSlices-1:0]               prefill_s2,
+    input logic [NumSlices-1:0]               hit_s2,
+    input logic [NumSlices-1:0]               readout_launch,
+    input logic [NumSlices-1:0]               readout_granted,
+    input logic [NumSlices-1:0]               readout_report_room,
+    input logic [NumSlices-1:0]               readout_report_full,
+    input logic [NumSlices-1:0]               wake_s2,
+    input logic [NumSlices-1:0]               readout_wake,
+    input logic [NumSlices-1:0][NumPorts-1:0] port_blocked,
+    input logic [NumSlices-1:0][NumPorts-1:0] port_rewind,
+
     // data errors
     input logic     [NumSlices-1:0] ecc_err_valid,
     input ecc_err_t [NumSlices-1:0] ecc_err,
@@ -118,6 +134,21 @@ module lnd_llc_cov
     ConsumeDirty,
     ConsumePending
   } consume_e;
+
+  typedef enum int {
+    LaneReadHit,
+    LaneReadMiss,
+    LaneWriteHit,
+    LaneWriteMiss,
+    LanePrefill,
+    LaneReplay
+  } lane_slot_e;
+
+  typedef enum int {
+    ReportRoom,
+    ReportFullInFlight,
+    ReportFull
+  } report_room_e;
 
   typedef enum int {
     PrefillHit,
@@ -229,6 +260,41 @@ module lnd_llc_cov
     }
   endgroup
 
+  // Slots that meet a line waiting in the read-out lane, by kind and lookup
+  covergroup cg_lane_line with function sample (lane_slot_e kind);
+    cp_kind: coverpoint kind {
+      bins read_hit_served = {LaneReadHit};
+      bins read_miss_refused = {LaneReadMiss};
+      bins write_hit_refused = {LaneWriteHit};
+      bins write_miss_refused = {LaneWriteMiss};
+      bins prefill_refused = {LanePrefill};
+      bins replay_refused = {LaneReplay};
+    }
+  endgroup
+
+  // Wake-ups of port queues refused on a line waiting in the read-out lane
+  covergroup cg_lane_wake with function sample (logic by_readout);
+    cp_source: coverpoint by_readout {bins other = {1'b0}; bins readout_alloc = {1'b1};}
+  endgroup
+
+  // Misses that allocate in a set whose pending ways the victim choice leaves out
+  covergroup cg_lane_victim with function sample (int slice);
+    cp_slice: coverpoint slice {
+      bins slice0 = {0}; bins slice1 = {1}; bins slice2 = {2}; bins slice3 = {3};
+    }
+  endgroup
+
+  // Read-outs by the cycle they take and the room in the report queue, where the reports of
+  // read-outs in flight count as queued
+  covergroup cg_readout with function sample (logic granted, report_room_e room);
+    cp_cycle: coverpoint granted {bins free_cycle = {1'b0}; bins granted_slot = {1'b1};}
+    cp_reports: coverpoint room {
+      bins room = {ReportRoom};
+      bins full_in_flight = {ReportFullInFlight};
+      bins full = {ReportFull};
+    }
+  endgroup
+
   cg_maint_cmd    maint_cmd_cg = new();
   cg_commit_walk  commit_walk_cg = new();
   cg_reclaim      reclaim_cg = new();
@@ -240,6 +306,10 @@ module lnd_llc_cov
   cg_error        error_cg = new();
   cg_pools        pools_cg = new();
   cg_walk_cap     walk_cap_cg = new();
+  cg_lane_line    lane_line_cg = new();
+  cg_lane_wake    lane_wake_cg = new();
+  cg_lane_victim  lane_victim_cg = new();
+  cg_readout      readout_cg = new();
 
   // Last eviction-buffer copy read and last port write of each slice
   line_addr_t     copy_line               [NumSlices];
@@ -250,6 +320,12 @@ module lnd_llc_cov
   port_idx_t      write_port              [NumSlices];
   longint         write_cycle             [NumSlices];
   logic           write_seen              [NumSlices];
+
+  // Lane marks and victim skips of the slot now in S2, and whether each port's last refusal
+  // was on a line waiting in the lane
+  logic           lane_pending_s2         [NumSlices];
+  logic           lane_victim_skip_s2     [NumSlices];
+  logic           lane_refused            [NumSlices] [NumPorts];
 
   int             mshr_used_last          [NumSlices];
   int             evict_used_last         [NumSlices];
@@ -300,6 +376,11 @@ module lnd_llc_cov
       write_seen[slice] = 1'b0;
       mshr_used_last[slice] = -1;
       evict_used_last[slice] = -1;
+      lane_pending_s2[slice] = 1'b0;
+      lane_victim_skip_s2[slice] = 1'b0;
+      for (int port = 0; port < NumPorts; port++) begin
+        lane_refused[slice][port] = 1'b0;
+      end
     end
     apb_reason_valid = 1'b0;
     apb_reason = ErrApbReserved;
@@ -339,6 +420,56 @@ module lnd_llc_cov
         if (walk_urgent[slice] && port_waiting[slice]) begin
           walk_cap_cg.sample(slice);
         end
+
+        // Sort the slots that meet a line in the read-out lane
+        if (port_s2[slice] && lane_pending_s2[slice] && !write_s2[slice] &&
+            hit_served_s2[slice]) begin
+          lane_line_cg.sample(LaneReadHit);
+        end
+        if (lane_wait_s2[slice] && !accept_s2[slice]) begin
+          if (port_s2[slice]) begin
+            if (write_s2[slice]) begin
+              lane_line_cg.sample(hit_s2[slice] ? LaneWriteHit : LaneWriteMiss);
+            end else begin
+              lane_line_cg.sample(LaneReadMiss);
+            end
+          end else if (prefill_s2[slice]) begin
+            lane_line_cg.sample(LanePrefill);
+          end else if (replay_s2[slice]) begin
+            lane_line_cg.sample(LaneReplay);
+          end
+        end
+
+        // Sample the misses that allocate with pending ways left out
+        if (lane_victim_skip_s2[slice] && op_valid_s2[slice] && (op_s2[slice].op == MshrOpAlloc))
+        begin
+          lane_victim_cg.sample(slice);
+        end
+
+        // Sample the wake-ups of queues refused on a lane line, then note each refusal
+        for (int port = 0; port < NumPorts; port++) begin
+          if (port_blocked[slice][port] && wake_s2[slice] && !port_rewind[slice][port] &&
+              lane_refused[slice][port]) begin
+            lane_wake_cg.sample(readout_wake[slice]);
+            lane_refused[slice][port] = 1'b0;
+          end
+          if (port_rewind[slice][port]) begin
+            lane_refused[slice][port] = lane_wait_s2[slice];
+          end
+        end
+
+        // Sort the read-outs
+        if (readout_launch[slice]) begin
+          if (readout_report_full[slice]) begin
+            readout_cg.sample(readout_granted[slice], ReportFull);
+          end else if (!readout_report_room[slice]) begin
+            readout_cg.sample(readout_granted[slice], ReportFullInFlight);
+          end else begin
+            readout_cg.sample(readout_granted[slice], ReportRoom);
+          end
+        end
+        lane_pending_s2[slice] = lane_pending_s1[slice];
+        lane_victim_skip_s2[slice] = lane_victim_skip_s1[slice];
 
         // Sort the prefill lines
         if (prefill_unsent[slice]) begin
