@@ -220,6 +220,22 @@ allocation. The testbench, its plusargs and the details of most tests are in
        the cache on the lines the command is reading out. At done every line
        of the scope that was dirty at the command is in DRAM with that data or
        newer, unless a consume-once read may have dropped it first
+   * - ``top_readout_replay``
+     - Flushes started at ten times around the installs of lines whose
+       MSHRs hold a partial write miss, three merged writes and a merged
+       read, while every port keeps data array bank 0 busy with hits. In set 0
+       the merged line lies above six dirty lines, so the walk hands it to the
+       read-out lane. Every write and read is answered OKAY with the model's
+       data, the untouched dirty lines are in DRAM and gone at done, every
+       merged line holds its last write in DRAM after a closing flush, and
+       some merged lines are removed between their install and their read
+   * - ``top_readout_reports``
+     - Flushes of fifteen dirty lines in set 0 of every slice, each with a
+       flipped bit, while the four ports stream reads of one slice's lines in
+       the other banks, each with a flipped bit in every granule.
+       ``ECC_CORR_COUNT`` equals the reads plus the flushed lines,
+       ``ECC_ERR_COUNT`` stays 0, and the flushed lines are gone at done with
+       their data in DRAM
    * - ``top_walk_traffic``, ``top_walk_traffic_2``, ``top_walk_traffic_3``
      - Clean, invalidate and both of a partition with six dirty ways in every
        set, while every port writes whole and partial lines, reads and
@@ -343,6 +359,18 @@ Maintenance, prefill, errors and counters
      - Prefill outcomes, occupancy and hit events, error reports with
        flipped bits, and replays of other ports while one port has no
        response credit
+   * - Slice tests ``walk_pending_lines``, ``walk_lane_window``,
+       ``readout_reports_under_errors``
+     - Requests to the lines of a clean and of an invalidating clean while
+       they wait in the read-out lane, with hits to the bank's other sets so
+       that the lane asks for empty slots: hits are served and misses wait
+       until the line is in the eviction buffer. A miss into the handed-over
+       way, a write around the cache of the handed-over line and a read of
+       it, each issued a swept number of cycles after the hand-over, with the
+       model's data. Read-outs of lines with a corrected granule while every
+       port streams hits with corrected granules, so that the lane's report
+       queue runs out of room: every line is read out and each correction is
+       reported once
    * - Top-level tests of maintenance, prefill, data errors, counters and
        progress
      - Listed under Top-level tests above
@@ -477,10 +505,38 @@ returns 0 in Verilator 5.052.
      - Every slice's walk slot granted by its one-in-four cap while a port
        queue waits
      - ``top_cover_walk_cap``, ``top_maint_traffic``
+   * - Slot meeting a line in the read-out lane
+     - A read hit served, a read miss refused, a write hit and a write miss
+       refused, and an MSHR replay refused
+     - ``top_readout_meet`` (all but the replay), ``top_walk_traffic``,
+       ``top_readout_replay`` (replay)
+   * - Wake-up after a lane refusal
+     - A port queue refused on a line in the lane, woken by a read-out's
+       entry allocation
+     - ``top_readout_meet``, ``top_walk_traffic``, ``top_walk_slow_b``,
+       ``top_walk_shrink``
+   * - Victim choice beside pending ways
+     - Every slice: a miss that allocates in the lane's set while pending
+       ways of its mask are left out of the victim choice
+     - ``top_readout_meet``, ``top_walk_traffic``, ``top_walk_slow_b``
+   * - Read-out
+     - In a free cycle of the bank, in an empty slot granted on the
+       maintenance source, and in a granted slot with the report queue full,
+       counting the reports of read-outs in flight
+     - ``top_readout_meet``, ``top_walk_traffic`` (free cycle),
+       ``top_readout_bound`` (granted slot), ``top_readout_reports`` (full)
 
 The tests named in this table were read from each test's own Verilator
 coverage data, from a run of ``make coverage`` on an earlier commit with the
-same testbenches. Other tests hit some of the bins as well.
+same testbenches, and for the read-out lane points from a coverage run of the
+top-level maintenance, walk and read-out tests. Other tests hit some of the
+bins as well.
+
+The read-out lane covergroups hold three bins that are not required: a
+prefill refused on a line in the lane, a lane-refused queue woken by another
+wake-up, and a read-out with four reports held in the queue itself. No test
+reaches the last one. In ``top_readout_reports`` the queue was seen full only
+while reports of read-outs were still on their way to it.
 
 .. list-table::
    :header-rows: 1

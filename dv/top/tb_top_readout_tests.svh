@@ -705,12 +705,380 @@ task automatic test_readout_meet();
   check(met_all > 0, "readout_meet: requests met lines that the commands were reading out");
 endtask
 
+// Replays: dirty lines of the flushed partition in ways 0-5 of set 0, and one line in each of sets
+// 0-7 that a partial write miss brings in with three writes and a read merged behind it, into way
+// 6 of set 0 and way 0 of the others. A port tracks 32 writes, so port 0 sends 32 misses and
+// ports 1-3 one write to each line.
+localparam int ReplayDirtySet = 0;
+localparam int ReplayDirtyWays = 6;
+localparam int ReplayDirtyTag = 3000;
+localparam int ReplayLineTag = 3500;
+localparam int ReplaySets = 8;
+localparam int ReplayLatency = 400;
+localparam int ReplayPostGap = 40;
+localparam int ReplayRounds = 10;
+localparam int ReplayStep = 5;
+
+// Strobes of a partial line write
+function automatic logic [2*StrbWidth-1:0] readout_replay_strb();
+  logic [2*StrbWidth-1:0] strb;
+  strb = {$urandom(), $urandom()};
+  if (strb == '0 || strb == '1) strb[0] = ~strb[0];
+  return strb;
+endfunction
+
+// One flush started a given time after the write misses, while the reads merged behind their
+// writes wait for the writes' acknowledgements. Returns the merged lines that the flush
+// removed after their install and before their read was answered.
+task automatic readout_replay_round(int round, int offset, line_addr_t bank_lines[$],
+                                    output int met);
+  line_addr_t setup_lines[$];
+  int setup_parts[$];
+  bit setup_writes[$];
+  line_addr_t merged[$];
+  int writes[NumPorts][$];
+  int reads[$];
+  int read_ports[$];
+  longint start;
+  longint accept;
+  longint done;
+  bit posted;
+  int untouched;
+  int stray;
+  string what;
+  what = $sformatf("readout_replay: round %0d", round);
+
+  // Dirty lines in ways 0-5 of set 0
+  maint_add_lines(setup_lines, setup_parts, setup_writes, ReplayDirtySet,
+                  ReplayDirtyTag + round * NumWays, MaintPart | MaintStash, ReplayDirtyWays,
+                  ReplayDirtyWays);
+  maint_issue(setup_lines, setup_parts, setup_writes);
+  for (int slice = 0; slice < NumSlices; slice++) begin
+    for (int set = 0; set < ReplaySets; set++) begin
+      merged.push_back(line_of(line_address(slice, set, ReplayLineTag + round)));
+      u_cache_probe.watch_line(merged[$]);
+    end
+  end
+
+  // Write misses from port 0, then writes of ports 1-3 and one read merged into each MSHR, and
+  // the flush around the installs. Once the requests are sent, every port reads hits of bank 0
+  // until done, so that the read-outs of the bank 0 sets wait for an empty slot.
+  start = cycle;
+  posted = 1'b0;
+  maint_running = 1'b1;
+  fork
+    begin
+      foreach (merged[index]) begin
+        writes[0].push_back(port_request(
+                            0,
+                            1'b1,
+                            index % 16,
+                            maint_addr(
+                                merged[index]
+                            ),
+                            1,
+                            5,
+                            BurstIncr,
+                            MaintPart,
+                            1'b1,
+                            random_line(),
+                            readout_replay_strb()
+                            ));
+      end
+      repeat (ReplayPostGap) @(posedge clk);
+      foreach (merged[index]) begin
+        int port;
+        for (port = 1; port < NumPorts; port++) begin
+          writes[port].push_back(port_request(
+                                 port,
+                                 1'b1,
+                                 index % 16,
+                                 maint_addr(
+                                     merged[index]
+                                 ),
+                                 1,
+                                 5,
+                                 BurstIncr,
+                                 MaintPart,
+                                 1'b1,
+                                 random_line(),
+                                 readout_replay_strb()
+                                 ));
+        end
+        port = 1 + index % (NumPorts - 1);
+        read_ports.push_back(port);
+        reads.push_back(
+            port_request(
+            port, 1'b0, 16 + index % 16, maint_addr(merged[index]), 1, 5, BurstIncr, MaintPart));
+      end
+      posted = 1'b1;
+    end
+    begin
+      wait (posted);
+      fork
+        maint_read_stream(0, bank_lines);
+        maint_read_stream(1, bank_lines);
+        maint_read_stream(2, bank_lines);
+        maint_read_stream(3, bank_lines);
+      join
+    end
+    begin
+      repeat (ReplayLatency + offset) @(posedge clk);
+      maint_start(maint_word(MaintFlush, 1'b0, MaintPart), accept);
+      maint_wait_irq(100000, done);
+      wait (posted);
+      maint_running = 1'b0;
+    end
+  join
+  maint_expect_status(MaintIrqDone, MaintIrqErr, what);
+
+  // The dirty lines that no request touched are gone, with their data in DRAM
+  untouched = 0;
+  foreach (setup_lines[index]) begin
+    if (u_cache_probe.line_way(
+            setup_lines[index]
+        ) >= 0 || maint_dram_mismatch(
+            setup_lines[index]
+        ) != 0) begin
+      untouched++;
+      maint_note($sformatf(
+                 "%s: dirty line %h still cached or not in DRAM at done", what, setup_lines[index]
+                 ));
+    end
+  end
+  check(untouched == 0, $sformatf(
+        "%s: %0d of %0d dirty lines flushed to DRAM",
+        what,
+        setup_lines.size() - untouched,
+        setup_lines.size()
+        ));
+
+  // Every write and read answered OKAY, the reads checked by the reference model
+  for (int port = 0; port < NumPorts; port++) begin
+    for (int index = 0; index < writes[port].size(); index++) begin
+      port_wait(port, writes[port][index]);
+      check(port_results[port][writes[port][index]].resp == RespOkay, $sformatf(
+            "%s: port %0d write %0d answered OKAY", what, port, index));
+      port_release(port, writes[port][index]);
+    end
+  end
+  met = 0;
+  foreach (reads[index]) begin
+    longint install;
+    longint removal;
+    port_wait(read_ports[index], reads[index]);
+    check(port_results[read_ports[index]][reads[index]].resp == RespOkay, $sformatf(
+          "%s: read of line %h answered OKAY", what, merged[index]));
+    install = u_cache_probe.first_install(merged[index], start);
+    removal = install < 0 ? -1 : u_cache_probe.first_removal(merged[index], install);
+    if (removal >= 0 && removal < port_results[read_ports[index]][reads[index]].done_cycle) met++;
+    port_release(read_ports[index], reads[index]);
+  end
+  wait_quiet();
+  u_cache_probe.unwatch_all();
+
+  // Empty the partition, after which DRAM holds the last write of every line
+  walk_clear(MaintPart);
+  wait_quiet();
+  stray = 0;
+  foreach (merged[index]) if (maint_dram_mismatch(merged[index]) != 0) stray++;
+  check(stray == 0, $sformatf(
+        "%s: %0d merged lines differ in DRAM from their last write", what, stray));
+  $display(
+      "readout_replay: round %0d, flush %0d cycles after the misses, done after %0d cycles, %0d of %0d merged lines removed between install and read",
+      round, ReplayLatency + offset, done - accept, met, merged.size());
+  progress(what);
+endtask
+
+// Flushes started at several times around the installs of lines whose MSHRs hold three writes and
+// a read merged behind the miss, so that the walk removes a line, in way 6 of set 0 one that goes
+// to the read-out lane, between its install and the replay of its read
+task automatic test_readout_replay();
+  part_masks_t masks;
+  line_addr_t bank_lines[$];
+  int bank_parts[$];
+  bit bank_writes[$];
+  int met;
+  int met_all;
+  masks = '1;
+  masks[MaintPart] = MaintKeptWays;
+  masks[MaintOther] = ~MaintKeptWays;
+  maint_begin(masks);
+  masters_timing(0, 100, 0);
+  memory_latency(ReadoutLatency, ReadoutLatency);
+  for (int p = 0; p < NumPorts; p++) begin
+    `LND_PORT(p, cfg_max_rd = ReadoutOutstanding)
+  end
+
+  // Hit lines of the other partition in the other bank 0 sets
+  for (int set = DataBanks; set < SetsPerSlice; set += DataBanks) begin
+    maint_add_lines(bank_lines, bank_parts, bank_writes, set, ReadoutReadTag, MaintOther, 1, 0);
+  end
+  maint_issue(bank_lines, bank_parts, bank_writes);
+  memory_latency(ReplayLatency, ReplayLatency);
+  met_all = 0;
+  for (int round = 0; round < ReplayRounds; round++) begin
+    readout_replay_round(round, round * ReplayStep, bank_lines, met);
+    met_all += met;
+  end
+  $display("readout_replay: %0d merged lines removed between their install and their read",
+           met_all);
+  check(met_all > 0, "readout_replay: flushes removed merged lines before their reads");
+  memory_latency(60, 200);
+endtask
+
+// Data errors: dirty lines with a corrected bit in ways 0-14 of one set of every slice, read out
+// while the ports read lines of one slice with corrected bits in the other data array banks
+localparam int ReportSet = 0;
+localparam int ReportDirtyTag = 4000;
+localparam int ReportReadTag = 4500;
+localparam int ReportDirtyWays = 15;
+localparam int ReportRounds = 8;
+localparam int ReportBefore = 300;
+
+int report_reads = 0;
+
+// Single-beat reads of random lines from one port while the flag is set, counted
+task automatic report_read_stream(int port, line_addr_t lines[$]);
+  while (maint_running) begin
+    logic [AddrWidth-1:0] address;
+    address = maint_addr(lines[$urandom_range(lines.size()-1)]) +
+        ($urandom_range(1) ? 40'h20 : 40'h0);
+    void'(port_request(
+        port, 1'b0, $urandom_range(255), address, 0, 5, BurstIncr, MaintOther, 1'b0, '0, '0, 1'b0
+    ));
+    report_reads++;
+    while (port_backlog[port] + port_reqs[port].size() > 8) @(posedge clk);
+  end
+  port_wait_idle(port);
+endtask
+
+// Flip one bit in every granule of a cached line
+task automatic report_flip_line(line_addr_t line, bit every_granule);
+  int way;
+  int slice;
+  int set;
+  way   = u_cache_probe.line_way(line);
+  slice = int'(slice_of(line));
+  set   = int'(set_of(line, SetBits));
+  check(way >= 0, $sformatf("line %h cached for its bit flips", line));
+  for (int granule = 0; granule < GranulesPerLine; granule++) begin
+    if (every_granule || granule == int'(line % GranulesPerLine)) begin
+      flip_data_bits(slice, set, way, granule, CodeBits'(1) << $urandom_range(CodeBits - 1));
+    end
+  end
+endtask
+
+// Flushes of dirty lines with corrected bits while every read hit of the ports corrects a bit
+// too, so that the read-out lane queues its error reports behind the pipeline's. Every
+// correction is counted once, and the flushed lines reach DRAM corrected.
+task automatic test_readout_reports();
+  part_masks_t masks;
+  line_addr_t read_lines[$];
+  int read_parts[$];
+  bit read_writes[$];
+  line_addr_t slice_lines[NumSlices][$];
+  logic [ApbDataWidth-1:0] count;
+  masks = '1;
+  masks[MaintPart] = ReadoutFlushedWays;
+  masks[MaintOther] = ReadoutReadWays;
+  maint_begin(masks);
+  masters_timing(0, 100, 0);
+  memory_latency(ReadoutLatency, ReadoutLatency);
+  for (int p = 0; p < NumPorts; p++) begin
+    `LND_PORT(p, cfg_max_rd = ReadoutOutstanding)
+  end
+
+  // One line of the other partition in every set outside the flushed set's bank, each with a
+  // corrected bit in every granule
+  for (int set = 0; set < SetsPerSlice; set++) begin
+    if (set % DataBanks == ReportSet % DataBanks) continue;
+    maint_add_lines(read_lines, read_parts, read_writes, set, ReportReadTag, MaintOther, 1, 0);
+  end
+  maint_issue(read_lines, read_parts, read_writes);
+  foreach (read_lines[index]) begin
+    report_flip_line(read_lines[index], 1'b1);
+    slice_lines[int'(slice_of(read_lines[index]))].push_back(read_lines[index]);
+  end
+
+  for (int round = 0; round < ReportRounds; round++) begin
+    line_addr_t dirty_lines[$];
+    int dirty_parts[$];
+    bit dirty_writes[$];
+    longint accept;
+    longint done;
+    int lost;
+    string what;
+    what = $sformatf("readout_reports: round %0d", round);
+
+    // Dirty lines in ways 0-14 of the flushed set, each with a corrected bit
+    maint_add_lines(dirty_lines, dirty_parts, dirty_writes, ReportSet,
+                    ReportDirtyTag + round * NumWays, MaintPart | MaintStash, ReportDirtyWays,
+                    ReportDirtyWays);
+    maint_issue(dirty_lines, dirty_parts, dirty_writes);
+    foreach (dirty_lines[index]) report_flip_line(dirty_lines[index], 1'b0);
+    apb_put(RegCounterCtrl, ClearCorr);
+    report_reads  = 0;
+
+    // Reads of one slice's lines on every port, and the flush under them
+    maint_running = 1'b1;
+    fork
+      report_read_stream(0, slice_lines[round%NumSlices]);
+      report_read_stream(1, slice_lines[round%NumSlices]);
+      report_read_stream(2, slice_lines[round%NumSlices]);
+      report_read_stream(3, slice_lines[round%NumSlices]);
+      begin
+        repeat (ReportBefore) @(posedge clk);
+        maint_start(maint_word(MaintFlush, 1'b0, MaintPart), accept);
+        maint_wait_irq(100000, done);
+        repeat ($urandom_range(40)) @(posedge clk);
+        maint_running = 1'b0;
+      end
+    join
+    maint_expect_status(MaintIrqDone, MaintIrqErr, what);
+    wait_quiet();
+
+    // One correction for each read and each flushed line, and the lines in DRAM corrected
+    apb_get(RegEccCorrCount, count);
+    check(count == ApbDataWidth'(report_reads + dirty_lines.size()), $sformatf(
+          "%s: ECC_CORR_COUNT %0d, expected %0d reads and %0d flushed lines",
+          what,
+          count,
+          report_reads,
+          dirty_lines.size()
+          ));
+    expect_reg(RegEccErrCount, 0, {what, ": ECC_ERR_COUNT"});
+    lost = 0;
+    foreach (dirty_lines[index]) begin
+      if (u_cache_probe.line_way(
+              dirty_lines[index]
+          ) >= 0 || maint_dram_mismatch(
+              dirty_lines[index]
+          ) != 0) begin
+        lost++;
+      end
+    end
+    check(lost == 0, $sformatf(
+          "%s: %0d of %0d flushed lines in DRAM with their data",
+          what,
+          dirty_lines.size() - lost,
+          dirty_lines.size()
+          ));
+    $display("readout_reports: round %0d, %0d reads, flush done after %0d cycles", round,
+             report_reads, done - accept);
+    progress(what);
+  end
+  check(model.errors == 0, "readout_reports: every read matched the reference model");
+endtask
+
 // Test dispatch; found is set if the name is one of these tests
 task automatic run_readout_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "readout_bound": test_readout_bound();
     "readout_meet": test_readout_meet();
+    "readout_replay": test_readout_replay();
+    "readout_reports": test_readout_reports();
     default: found = 1'b0;
   endcase
 endtask
