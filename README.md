@@ -112,21 +112,18 @@ time by a fifth (185 against 230 seconds) and left every point of the RTL
 and its hit or miss unchanged.
 
 `.ci/run` was timed once on a clean clone with an empty HOME, on this 8-core
-machine with nothing else running, and once more on two of its cores
-(`taskset -c 0,1`, `JOBS=2`), on a clone that also held the last change to
-the mutant documents. Nothing else ran on those two cores, while a protocol
-model ran on the other six during the first ten minutes. Later commits change
-this README only. Every step passed in both runs.
+machine with nothing else running. Every step passed. It was not timed on two
+cores for this release (see known issues).
 
-| Step | 8 cores, wall min | 8 cores, CPU min | 2 cores, wall min | 2 cores, CPU min |
-|---|---|---|---|---|
-| `make lint` | 0.6 | 1.3 | 0.6 | 1.3 |
-| `make test` | 4.1 | 30.1 | 13.1 | 26.2 |
-| `make elab` | 0.0 | 0.0 | 0.0 | 0.0 |
-| `make coverage` | 11.1 | 63.0 | 34.1 | 68.1 |
-| `make formal` | 1.4 | 5.2 | 2.9 | 5.6 |
-| `make mutants` | 1.0 | 5.0 | 2.7 | 5.5 |
-| all steps | 18.3 | 104.6 | 53.5 | 106.7 |
+| Step | 8 cores, wall min | 8 cores, CPU min |
+|---|---|---|
+| `make lint` | 0.9 | 1.9 |
+| `make test` | 10.9 | 78.3 |
+| `make elab` | 0.0 | 0.0 |
+| `make coverage` | 25.8 | 126.7 |
+| `make formal` | 2.9 | 11.0 |
+| `make mutants` | 2.0 | 10.1 |
+| all steps | 42.5 | 228.0 |
 
 The simulator runs each test on one thread and keeps its compiled work in a
 cache under the run's folder (`build/regress/sim_cache`, about 1.1 GB), and
@@ -199,9 +196,9 @@ and no error (8 checks passed).
 
 ## Verification results
 
-In the final `.ci/run`, `make coverage` measured 99.4% of the lines (1,414 of
-1,422) and 99.8% of the branches (892 of 894) of the cache's RTL, with 44
-points excluded by four exclusions, and every one of the 67 cover points of
+In the final `.ci/run`, `make coverage` measured 99.6% of the lines (1,464 of
+1,470) and 99.9% of the branches (909 of 910) of the cache's RTL, with 44
+points excluded by four exclusions, and every one of the 80 cover points of
 the test plan was hit.
 Verilator counts lines in procedural code only, so continuous assignments are
 not in the line figure.
@@ -213,19 +210,19 @@ tables.
 
 | Proof | Kind | Time |
 |---|---|---|
-| Epoch commit: masks change together, from the armed shadow set, on a commit only; every request carries the mask of its address handshake | unbounded (PDR) | 13 s |
-| MSHR hazards: one MSHR per line, no second allocation, no merge after the install slot, victim guard, every merged write acknowledged once, only ports without a read target hit a replaying line | k-induction, depth 14, and BMC | 86 s and 6 s |
-| Eviction buffer: no DRAM read before B, forwarded data, same-line AW order, no retirement during a copy | unbounded (PDR), four tasks | 5 to 22 s |
-| Crossbar input queue: every request delivered once, in order, whole, through issue, commit and rewind | bounded, depth 11 | 5 s |
-| Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 10 s |
-| Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 2 s and 80 s |
-| Port request issued within 44 cycles while other ports send to its set and bank, other ports' partial writes held off its bank | k-induction, depth 20 | 11 s |
-| Read-out lane: a chosen way read out within 24 cycles (exact), the slot offer raised over no waiting offer and held with its set until its grant, the granted slot reads out even with a full report queue, pending ways at S1 exactly those whose entry is not yet live | k-induction, depth 20, and a cover run | 21 s and 5 s |
+| Epoch commit: masks change together, from the armed shadow set, on a commit only; every request carries the mask of its address handshake | unbounded (PDR) | 32 s |
+| MSHR hazards: one MSHR per line, no second allocation, no merge after the install slot, victim guard, every merged write acknowledged once, only ports without a read target hit a replaying line | k-induction, depth 14, and BMC | 172 s and 14 s |
+| Eviction buffer: no DRAM read before B, forwarded data, same-line AW order, no retirement during a copy | unbounded (PDR), four tasks | 8 to 41 s |
+| Crossbar input queue: every request delivered once, in order, whole, through issue, commit and rewind | bounded, depth 11 | 11 s |
+| Reorder buffer: every line returned once, in same-ID order | bounded, depth 9 | 18 s |
+| Walk slot granted within 9 cycles; port request issued within 13 cycles with no other source in its bank | k-induction, depth 16 and 20 | 4 s and 173 s |
+| Port request issued within 44 cycles while other ports send to its set and bank, other ports' partial writes held off its bank | k-induction, depth 20 | 21 s |
+| Read-out lane: a chosen way read out within 24 cycles (exact), the slot offer raised over no waiting offer and held with its set until its grant, the granted slot reads out even with a full report queue, pending ways at S1 exactly those whose entry is not yet live | k-induction, depth 20, and a cover run | 30 s and 7 s |
 
 In the final `.ci/run`, `make mutants` killed 35 of the cache's 37 rows, and
 m18 and m35 survive and are proved equivalent (`dv/mutants/README.rst`).
-`make test` ran 185 tests of both blocks and the system test without a
-failure, and no test is listed as known to fail. `make coverage` ran 149
+`make test` ran 192 tests of both blocks and the system test without a
+failure, and no test is listed as known to fail. `make coverage` ran 155
 under Verilator without a failure.
 
 The protocol models (`make model`) explore 819,788 states (message
@@ -245,6 +242,12 @@ below are open.
 
 Targets missed or not fully shown:
 
+- `.ci/run` took 42.5 minutes on this 8-core machine, against the aim of half
+  an hour, and 228 CPU-minutes, so two cores of the same speed would need
+  close to two hours, the limit of a CI run. It was not timed on two cores.
+  The Verilator builds and runs of `make coverage` (127 CPU-minutes) and the
+  simulator runs of `make test` (78 CPU-minutes, of which the eight seeds of
+  the slice testbench take 18) take most of it.
 - Synthesized alone with the link times of its constraints, the crossbar
   misses its 745 ps request link by 229.0 ps (layout estimate -64 ps), on
   the queue bypass from the link register through a net of 124 loads. The
