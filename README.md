@@ -145,16 +145,16 @@ make target named in its row.
 |---|---|---|---|
 | Unloaded read-hit latency, AR handshake to first R beat, 32 and 64 bytes | at most 14 cycles | 11 cycles at 16 and 1024 sets (`top_latency`, `top_latency_1024`) | `make test` |
 | Line lookups per cycle, uniform random single-beat hits on all four ports, no backpressure | at least 3.6 | 3.832 (`top_throughput`) | `make test` |
-| Longest address-handshake wait across 14 commits under hit traffic | at most 16 cycles | 4 cycles (`top_commit_traffic`) | `make test` |
+| Longest address-handshake wait across 14 commits under hit traffic | at most 16 cycles | 15 cycles (`top_commit_traffic`) | `make test` |
 | Flush of one partition with every slice idle, 1024 sets, no dirty lines, command to done | at most 1,200 cycles | 1,034 cycles (`top_maint_perf`) | `make test` |
 | Flush of a partition of four dirty ways (16,384 write-backs), 1024 sets | at most 1,200 cycles plus the write-back drain | 19,129 cycles (`top_maint_perf`) | `make test` |
-| Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 0.906 (`top_maint_perf`) | `make test` |
+| Other partitions' hit throughput during that flush, uniform random hits on all four ports | at least 0.75 of the rate without the flush | 0.908 (`top_maint_perf`) | `make test` |
 | The same with 2,048 hit lines, 48 reads outstanding per port, memory latency 60 cycles and B 30 cycles after the data, eight draws of the hit lines | at least 0.75 on every draw | 0.8286 to 0.8478, mean 0.8414, flushes of 10,041 to 10,176 cycles (`top_maint_hit_share`) | `make test` |
 | Worst read of port 3, AR handshake to first R beat, to a set whose 15 dirty lines a flush reads out while ports 0 to 2 keep its data bank busy | at most 58 cycles (the 14-cycle hit plus the 44-cycle issue bound) | 14 cycles at 16 sets, 15 at 1024 sets (`top_readout_bound`, `top_readout_bound_1024`) | `make test` |
-| Write-back rate of a flush, 16 dirty lines per set, every slot taken, 60-cycle entry hold | reported | 0.492 lines per cycle per slice, against 0.516 that the eviction buffer retires (`maint_walk_rate`) | `make test` |
+| Write-back rate of a flush, 16 dirty lines per set, every slot taken, 60-cycle entry hold | reported | 0.491 lines per cycle per slice, against 0.516 that the eviction buffer retires (`maint_walk_rate`) | `make test` |
 | Prefill lines per cycle, memory latency 60 to 200 cycles | reported | 0.205 (0.415 at 60 cycles, 0.147 at 200) (`top_prefill_rate`) | `make test` |
-| Lines per cycle of ports 1 to 3 with random misses while port 0 holds RREADY low | reported | 0.666, against 0.651 without the hold (`top_rready_hold`) | `make test` |
-| Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 62.4%, 65.3%, 136.4% and 135.9% of the mean, worst address wait 422 cycles (`top_fairness`) | `make test` |
+| Lines per cycle of ports 1 to 3 with random misses while port 0 holds RREADY low | reported | 0.657, against 0.681 without the hold (`top_rready_hold`) | `make test` |
+| Share of completed lines per port, all ports missing into one-way and two-way masks | each port at least half of the mean | 60.2%, 66.2%, 136.8% and 136.8% of the mean, worst address wait 441 cycles (`top_fairness`) | `make test` |
 | Worst read time of a port whose set two other ports keep busy, AR handshake to last R beat, eight patterns | at most 256 cycles (the test's own bound) | 23 cycles (`top_set_contention`) | `make test` |
 | Time that six more merged writes per MSHR add to the worst read replay, all 32 MSHRs of a slice | reported | 160 cycles (530 against 370 from AR to first R) (`top_replay_wait`) | `make test` |
 | Worst setup slack of the whole block at 1024 sets, slow corner, 2.604 ns, ideal clock without buffering | at least 0 | +58.8 ps, total negative slack 0, layout estimate +24 ps (1,201,296 cells) | `make synth` |
@@ -269,6 +269,11 @@ Targets missed or not fully shown:
 
 Weaknesses found and left open:
 
+- The longest address-handshake wait across the 14 commits under hit traffic
+  of `top_commit_traffic` is 15 cycles, one cycle inside its target of 16. It
+  was 13 cycles on the port RTL with the registered free-entry offer of the
+  order lists alone and 4 cycles on the RTL before that offer, and the reason
+  that offer lengthens the wait was not studied.
 - The input queue proof (depth 11) and the reorder buffer proof (depth 9)
   are bounded. The slot proofs leave out installs, replays and prefill, which
   go ahead of ports by design. The bound of 44 cycles for a contended port
