@@ -270,10 +270,9 @@ Targets missed or not fully shown:
 Weaknesses found and left open:
 
 - The longest address-handshake wait across the 14 commits under hit traffic
-  of `top_commit_traffic` is 15 cycles, one cycle inside its target of 16. It
-  was 13 cycles on the port RTL with the registered free-entry offer of the
-  order lists alone and 4 cycles on the RTL before that offer, and the reason
-  that offer lengthens the wait was not studied.
+  of `top_commit_traffic` is 15 cycles, one cycle inside its target of 16.
+  The registered free-entry offer of the port's order lists lengthens this
+  wait by about 9 cycles in that test, and why was not studied.
 - The input queue proof (depth 11) and the reorder buffer proof (depth 9)
   are bounded. The slot proofs leave out installs, replays and prefill, which
   go ahead of ports by design. The bound of 44 cycles for a contended port
